@@ -1,0 +1,324 @@
+Stresa-ACQ microarchitecture
+============================
+
+The block is split into units that pass frames, commands and results over narrow, registered interfaces. Every unit runs on ``clk`` except the front-end half of the capture, which runs on ``fe_clk``. The widths, fields and constants named here are defined once in ``rtl/include/sacq_defs.vh``.
+
+.. code-block:: text
+
+   fe_clk | clk
+   front end -> capture -- async FIFO --> capture core side -> sacq_arb -> snapshot banks (1 per ms)
+                                                                 |     \
+   APB -> sacq_regs -> code RAM (sacq_code_ram) -------------> resampler   fine bank (sacq_fine)
+            |  job queue, result FIFO, result port, irq          |              |
+            |                                       lane 0 (and lane 1 in the large build)
+            |                                   FFT <- spectrum multiply      |
+            |                                    |  \-> spectrum RAMs         |
+            |                                    +--> detector (row buffer)   |
+            +----- sacq_seq: job start, frame issue, rows, handoff, fine control, retire
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Capture
+     - ``sacq_capture`` (``sacq_capture_fe``, ``sacq_capture_core``)
+     - Sample counter, start/stop handshake, async FIFO, bank word packing, filled flags, overflow
+   * - Snapshot
+     - ``sacq_arb``
+     - One 256 x 128 RAM per bank, per-bank arbitration (capture writer, coarse reader, fine reader)
+   * - Registers
+     - ``sacq_regs``, ``sacq_code_ram``
+     - APB4 slave, registers, job queue, result FIFO, result port register, irq, code RAM and its arbiter
+   * - Sequencer
+     - ``sacq_seq`` (``sacq_frame_issue``, ``sacq_row_collect``)
+     - Job start, frame order and issue, spectrum scoreboard use, best row, screen, two-entry handoff, fine control, noise figure, retire, abort
+   * - Resampler
+     - ``sacq_resampler``
+     - Carrier NCOs, 3-bit mixers, accumulate-and-dump, code path
+   * - Transform
+     - ``sacq_fft`` (one per lane)
+     - 2,048-point radix-2^2 single-path delay-feedback FFT, descriptor FIFO, saturation
+   * - Spectrum
+     - ``sacq_spectrum`` (one per lane)
+     - Code spectrum (lane 0), M signal banks, written flags, rotation, conjugate multiply
+   * - Detector
+     - ``sacq_detector`` (one per lane)
+     - Power, row buffer, top-6 list, row result
+   * - Fine bank
+     - ``sacq_fine``
+     - Code NCO, 35-tap delay line, 3 carrier NCOs, 105 complex accumulators, sums, best cell
+   * - Power
+     - ``sacq_power``
+     - Clock enables and RAM sleep from always-on state
+
+Conventions
+-----------
+
+Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion.
+
+Frame issue
+-----------
+
+Producers (the resampler for code and forward frames, the spectrum unit for inverse frames) drive the transform input through an OR of their outputs, because exactly one producer is active per lane at a time. A producer raises ``ready`` when it can deliver a whole frame without a gap. After a start pulse in cycle ``t``, it drives the frame in cycles ``t + LAT`` to ``t + LAT + 2,047``, with ``LAT = RESAMPLER_LATENCY`` or ``SPECTRUM_LATENCY``. The sequencer starts the next frame so that its first sample follows the previous frame's last sample, which keeps the transform busy in every cycle across rows and jobs. Every start carries the frame's descriptor (``TAG_*`` fields), its inverse flag and its 11-bit schedule, and the producer puts them out with the frame's first sample.
+
+The frame order of a job is, per lane:
+
+- small build: the code frame, set A's forward frames for blocks 0 to M-1, the inverse frames of every even row (d ascending, blocks 0 to M-1 each), then, when the job has odd rows, set B's forward frames and the inverse frames of every odd row,
+- large build: the code frame on lane 0, then the forward frames of blocks 0 to M-1 on both lanes at once (lane 0 set A, lane 1 set B, from one resampler pass with two mixers), then inverse frames in rounds: round ``i`` gives lane 0 its ``i``-th even row and lane 1 its ``i``-th odd row, blocks 0 to M-1, both lanes started in the same cycle. A lane without an ``i``-th row stays idle in that round.
+
+Spectrum banks are written at the transform output, long after their frame entered, and read at the transform input. Each bank (and the code spectrum) has a written flag in the spectrum unit. The sequencer clears a bank's flag when it starts the forward frame that will rewrite it, and the spectrum unit sets it when that frame's last output sample is written. An inverse frame starts only when the flags of its bank and of the code spectrum are set, in every lane that takes part. Because frames enter the transform in order, a bank is only rewritten after every frame that reads it has entered.
+
+A job starts when it is at the head of the queue with its banks filled, a handoff entry can be reserved, and the previous job's last inverse frame has been started on every lane. Its configuration is sampled then and kept per job: the schedule and the power shift travel with each frame, and the shifts, IF step and fine threshold travel with the job through the handoff to the fine step and retirement.
+
+Interfaces
+----------
+
+Capture (``sacq_capture``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``cap_start``, ``cap_stop``
+     - in
+     - 1
+     - Start (ignored unless ``cap_idle``), stop (abort)
+   * - ``cap_len``
+     - in
+     - 5
+     - Snapshot length in ms, sampled with an accepted start
+   * - ``cap_idle``
+     - out
+     - 1
+     - No capture or handshake in progress and the crossing is out of reset
+   * - ``cap_running``
+     - out
+     - 1
+     - Capture accepted and words still expected
+   * - ``cap_filled``
+     - out
+     - ``BANKS``
+     - Bank complete, cleared by an accepted start
+   * - ``cap_done``, ``cap_overflow``, ``cap_fe_reset``
+     - out
+     - 1
+     - Pulses: normal end, overflow, ended by a front-end reset
+   * - ``cap_start_count``, ``cap_count_valid``
+     - out
+     - 64, 1
+     - Start count of the current or last capture
+   * - ``m_wr_valid``, ``m_wr_ready``, ``m_wr_bank``, ``m_wr_addr``, ``m_wr_data``
+     - out/in
+     - 1, 1, 4, 8, 128
+     - Bank word writes to ``sacq_arb``
+   * - ``core_busy``, ``cap_fifo_level``
+     - out
+     - 1, 6
+     - For the power controller
+   * - ``fe_hold``, ``core_hold``
+     - out
+     - 1
+     - Each half of the crossing held in reset
+
+Snapshot banks (``sacq_arb``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three ports: ``s_wr_*`` from the capture (highest priority), ``s_crs_*`` for the resampler and ``s_fin_*`` for the fine bank (lowest). A read port has ``valid``, ``ready``, ``bank`` (4 bits), ``addr`` (8 bits) and returns ``rvalid`` with ``rdata`` (128 bits) exactly ``BANK_READ_LATENCY + 1`` cycles after the accepted request, in order. Requests to different banks in one cycle are all granted. ``sleep`` has one bit per bank, and a request to a sleeping or waking bank waits.
+
+Code RAM (``sacq_code_ram``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two read ports, ``s_rs_*`` (resampler) and ``s_fin_*`` (fine bank), each with ``valid``, ``ready``, ``slot`` (6 bits) and ``word`` (5 bits), returning ``rvalid`` and ``rdata`` (32 bits) a fixed number of cycles later, in order. The APB port from ``sacq_regs`` has the lowest priority.
+
+Resampler (``sacq_resampler``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_cmd_valid``, ``s_cmd_ready``
+     - in/out
+     - 1
+     - One command per frame (or per pair of frames in the large build)
+   * - ``s_cmd_code``, ``s_cmd_slot``, ``s_cmd_block``
+     - in
+     - 1, 6, 4
+     - Code frame from a slot, or forward frames of a bank
+   * - ``s_cmd_step_a``, ``s_cmd_step_b``
+     - in
+     - 32
+     - Carrier steps of set A and set B
+   * - ``frame_ready``, ``frame_start``
+     - out/in
+     - 1
+     - Whole frame available, start pulse
+   * - ``frame_tag_a``, ``frame_tag_b``, ``frame_schedule``
+     - in
+     - ``TAG_W``, ``TAG_W``, 11
+     - Descriptors with the start (lane 0, lane 1)
+   * - ``m_valid``, ``m_first``, ``m_last``
+     - out
+     - 1
+     - Output frame timing
+   * - ``m_re_a``, ``m_im_a``, ``m_re_b``, ``m_im_b``, ``m_tag_a``, ``m_tag_b``, ``m_schedule``
+     - out
+     - 16, ..., 11
+     - Lane 0 and lane 1 samples and descriptors
+   * - read ports to ``sacq_arb`` and ``sacq_code_ram``
+     -
+     -
+     - As above
+
+Within a pass the blocks come in order from 0, so the carrier phase runs on from block to block, and it restarts at ``n = 0`` with block 0.
+
+Transform (``sacq_fft``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Input ``s_valid``, ``s_first``, ``s_re``, ``s_im``, ``s_tag``, ``s_inverse``, ``s_schedule`` (the last three with ``s_first``), and output ``m_valid``, ``m_first``, ``m_last``, ``m_index`` (arrival position ``p``), ``m_re``, ``m_im``, ``m_tag``, ``m_inverse``, ``m_sat`` (with ``m_last``: the frame saturated). The pipeline advances every cycle while it holds valid data, so gaps between frames are allowed and a frame leaves ``FFT_LATENCY`` cycles after it entered, at one sample per cycle. There is no back-pressure. ``flush`` and ``busy`` as in Conventions.
+
+Spectrum (``sacq_spectrum``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parameters ``BANKS`` and ``HAS_CODE`` (1 on lane 0). Inputs: the lane's transform output (forward frames are written, inverse frames ignored), ``clear_bank`` (``BANKS`` bits) and ``clear_code`` pulses from the sequencer, and the inverse frame start: ``frame_start``, ``frame_active`` (this lane produces a frame), ``frame_block``, ``frame_rotation`` (signed 4 bits), ``frame_prod_shift`` (5 bits), ``frame_tag``, ``frame_schedule``. Outputs: ``bank_written``, ``code_written``, the frame (``m_valid``, ``m_first``, ``m_last``, ``m_re``, ``m_im``, ``m_tag``, ``m_schedule``) and ``m_sat`` with ``m_last`` (a product saturated). Lane 0 reads its code spectrum whenever either lane runs an inverse frame and exports the read data on ``m_code_re`` and ``m_code_im``, and lane 1 takes it on ``s_code_re`` and ``s_code_im`` in the cycle its own signal read data is registered, which is the same cycle because both lanes start together.
+
+Detector (``sacq_detector``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes the lane's transform output (inverse frames only) and the power shift from the frame's descriptor. For every row it emits ``m_row_valid`` (one cycle, no ready) with ``m_row_index`` (``d + 10``), ``m_row_job``, ``m_row_peak`` (28), ``m_row_lag`` (11), ``m_row_second`` (28), ``m_row_second_lag`` (11), ``m_row_sum`` (39) and ``m_row_sat`` (a power of the row clipped).
+
+Fine bank (``sacq_fine``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Command ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``). Read ports to ``sacq_arb`` and ``sacq_code_ram``.
+
+Registers and sequencer (``sacq_regs``, ``sacq_seq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sacq_regs`` holds the job queue (a ``sacq_fifo``) and the result FIFO, and ``sacq_seq`` pops jobs and pushes records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (at ``sacq_seq``)
+     - Width
+     - Meaning
+   * - ``s_job_valid``, ``s_job_ready``
+     - in/out
+     - 1
+     - Head of the job queue
+   * - ``s_job_seq``, ``s_job_prn``, ``s_job_slot``, ``s_job_center``, ``s_job_rows``, ``s_job_m``, ``s_job_threshold``
+     - in
+     - 8, 8, 6, 8, 5, 5, 16
+     - Job fields
+   * - ``cfg_if_step``, ``cfg_scale_code``, ``cfg_scale_signal``, ``cfg_scale_inverse``, ``cfg_prod_shift``, ``cfg_power_shift``, ``cfg_fine_threshold``
+     - in
+     - 32, 11, 11, 11, 5, 5, 16
+     - Live configuration, sampled at job start
+   * - ``cap_filled``, ``cap_running``
+     - in
+     - ``BANKS``, 1
+     - From the capture unit
+   * - ``abort_req``
+     - in
+     - 1
+     - Pulse, already combined from the pin edge and ``CTRL.ABORT`` and ignored during an abort
+   * - ``m_rec_valid``, ``m_rec_ready``
+     - out/in
+     - 1
+     - Record to retire
+   * - ``m_rec_word0`` to ``m_rec_word3``
+     - out
+     - 32
+     - Record words as in the interface specification
+   * - ``busy``, ``aborting``, ``abort_done``
+     - out
+     - 1
+     - A job in flight, an abort in progress, pulse when the abort completes
+   * - ``sat_event``
+     - out
+     - 6
+     - Pulses that set ``SAT_FLAGS`` bits 0 to 5
+   * - ``capture_error``
+     - out
+     - 1
+     - Pulse, a capture-error record retired
+
+During an abort the sequencer pops every queued job and retires an aborted record for it after those of the jobs in flight. ``sacq_regs`` copies a record with ``KIND`` hit to the result port when ``PORT_ENABLE`` is set, and asserts ``m_rec_ready`` only when the FIFO has space and, with the port enabled, the port register is empty. The APB side of the code RAM is a request port (``valid``, ``ready``, ``write``, ``slot``, ``word``, ``wdata``) with a read response (``rvalid``, ``rdata``).
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Small
+     - Large
+     - Shape and macro
+   * - Snapshot banks
+     - 4
+     - 16
+     - 256 x 128, one ``fakeram_256x128`` each
+   * - Code RAM
+     - 1,024 x 32
+     - 2,048 x 32
+     - single port
+   * - Code spectrum
+     - 1
+     - 1
+     - 2,048 x 32, ``fakeram7_2048x39``
+   * - Signal spectra
+     - 4
+     - 2 x 16
+     - 2,048 x 32, ``fakeram7_2048x39``
+   * - Row buffer
+     - 1
+     - 2
+     - two 1,024 x 28 halves split on arrival bit 0
+   * - Transform delay lines
+     - 1 set
+     - 2 sets
+     - 1,024, 512 and 256 words as double-width single-port RAMs, the rest in flops
+
+Every RAM sits behind ``sacq_ram_sp``, which keeps arrays of up to 4,096 bits in flops, maps larger ones onto the ASAP7 fakeram macros, registers the read data (read latency 2), and has a retention sleep input with a wake-up delay.
+
+Budgets
+-------
+
+At 360.096 MHz the cycle is 2.777 ns. A stage holds at most one 16 x 17 multiply or two 32-bit additions, and RAM read data is registered before use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - One PRN, 21 rows, M = 4
+     - Small
+     - Large
+   * - Frames per lane
+     - 93
+     - 49
+   * - Transform cycles
+     - 190,464
+     - 100,352
+   * - Fine step cycles (M x 16,368 plus dumps)
+     - about 66,000
+     - about 66,000
+   * - Job latency (requirement)
+     - about 259,000 (300,000)
+     - about 169,000 (180,000)
+   * - Per PRN over 32 jobs (requirement)
+     - about 190,500 (220,000)
+     - about 100,400 (115,000)
