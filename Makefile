@@ -1,0 +1,141 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+.SUFFIXES:
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+# design
+BUILDS := sacq_small sacq_large
+INCLUDE_DIR := rtl/include
+MODEL_LIST := rtl/models/models.f
+CHECKER_LIST := rtl/checkers.f
+WAIVERS := rtl/lint_waivers.vlt
+SDC := syn/constraints.sdc
+
+BUILD_DIR := build
+NPROC := $(shell nproc)
+PYTHON ?= python3
+CXX := g++
+VERILATOR ?= verilator
+SLANG ?= slang
+
+# paths of a file list, without comments
+list_paths = $(shell sed -e 's://.*$$::' -e 's:#.*$$::' $(1) 2>/dev/null)
+
+MODEL_FILES := $(call list_paths,$(MODEL_LIST))
+MACROS := $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(MODEL_FILES) /dev/null)
+
+.PHONY: help lint elab test synth sim sim-build sim-check sim-verilator sim-build-verilator coverage formal mutants pnr model tools-check clean FORCE
+
+help:
+	@echo "make lint        Verilator and slang on each build and the checkers"
+	@echo "make elab        synthesis reads each build: no latch, loop, undriven or multiply driven net"
+	@echo "make test        the tests of dv/tests.list (TESTS='name ...' for some)"
+	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
+	@echo "make sim TB=name [SIM=$(subst $(eval) ,|,$(SIMULATORS))] [SEED=n] [RANDINIT=1 DUT=module] [PLUSARGS=..] [WAVES=1] [EXPECT=text]"
+	@echo "make sim-build TB=name [SIM=..]"
+	@echo "make tools-check the tools the flow needs, with their versions"
+	@echo "make clean"
+
+# lint
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --default-language 1800-2017 +1364-2005ext+v -I$(INCLUDE_DIR)
+SLANG_LINT := $(SLANG) -q -I$(INCLUDE_DIR) -Wextra -Werror --suppress-warnings rtl/models
+
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%: FORCE
+	@echo "lint: verilator $*"
+	$(VERILATOR_LINT) --top-module $* $(WAIVERS) -f $(MODEL_LIST) -f rtl/$*.f
+	@echo "lint: verilator $* with checkers"
+	$(VERILATOR_LINT) --top-module $* $(WAIVERS) -f $(MODEL_LIST) -f rtl/$*.f -f $(CHECKER_LIST)
+
+lint-slang-%: FORCE
+	@echo "lint: slang $*"
+	$(SLANG_LINT) --std 1364-2005 --top $* -f $(MODEL_LIST) -f rtl/$*.f
+	@echo "lint: slang $* with checkers"
+	$(SLANG_LINT) --top $* -f $(MODEL_LIST) -f rtl/$*.f -f $(CHECKER_LIST)
+
+# tests
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests $(foreach name,$(TESTS),'$(name)')
+
+# testbenches
+TB ?=
+SIM ?= verilator
+SEED ?= 1
+RANDINIT ?= 0
+DUT ?=
+TOP ?= $(TB)
+PLUSARGS ?=
+WAVES ?= 0
+EXPECT ?=
+
+SIMULATORS := verilator
+TB_LIST = dv/tb/$(TB).f
+TB_DPI_LIST = dv/tb/$(TB).dpi
+DPI_SRCS = $(if $(wildcard $(TB_DPI_LIST)),$(call list_paths,$(TB_DPI_LIST)))
+DPI_HEADERS = $(wildcard dv/model/*.h dv/model/*.hpp dv/harness/*.h dv/harness/*.hpp)
+DPI_CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness
+DPI_LIB = $(BUILD_DIR)/dpi/$(TB)/dpi.so
+SIM_OUT = $(BUILD_DIR)/sim/$(TB)/$(SIM)_s$(SEED)
+SIM_PLUSARGS = +out_dir=$(SIM_OUT) $(PLUSARGS)
+
+sim: sim-check sim-$(SIM)
+sim-build: sim-check sim-build-$(SIM)
+
+sim-check: FORCE
+	@[[ -n "$(TB)" ]] || { echo "sim: name the testbench with TB=" >&2; exit 1; }
+	@[[ -f "$(TB_LIST)" ]] || { echo "sim: no file list $(TB_LIST)" >&2; exit 1; }
+	@[[ " $(SIMULATORS) " == *" $(SIM) "* ]] || { echo "sim: SIM must be one of: $(SIMULATORS)" >&2; exit 1; }
+	@[[ "$(SEED)" =~ ^[1-9][0-9]*$$ ]] || { echo "sim: SEED must be a positive integer" >&2; exit 1; }
+	@[[ "$(RANDINIT)" == 0 || -n "$(DUT)" ]] || { echo "sim: RANDINIT=1 needs DUT=module" >&2; exit 1; }
+	@for file in $(DPI_SRCS); do [[ -f "$$file" ]] || { echo "sim: $(TB_DPI_LIST) names missing $$file" >&2; exit 1; }; done
+	@mkdir -p $(SIM_OUT)
+
+.SECONDEXPANSION:
+
+# the shared object is replaced in one step, so runs in parallel never load half a file
+$(BUILD_DIR)/dpi/%/dpi.so: $$(DPI_SRCS) $$(DPI_HEADERS) $$(TB_DPI_LIST)
+	@mkdir -p $(@D)
+	$(CXX) $(DPI_CXXFLAGS) -shared -fPIC -o $@.$$$$ $(DPI_SRCS) && mv -f $@.$$$$ $@
+
+# Verilator
+VL_DIR = $(BUILD_DIR)/vl/$(TB)$(if $(filter 1,$(WAVES)),_waves)
+VL_BUILD = $(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+	--default-language 1800-2017 +1364-2005ext+v -I$(INCLUDE_DIR) --top-module $(TOP) \
+	--Mdir $(VL_DIR) -j $(NPROC) -CFLAGS "$(DPI_CXXFLAGS)" $(if $(filter 1,$(WAVES)),--trace-fst) \
+	-f $(TB_LIST) $(abspath $(DPI_SRCS))
+VL_RUN = $(VL_DIR)/V$(TOP) +verilator+seed+$(SEED) +verilator+rand+reset+$(if $(filter 1,$(RANDINIT)),2,0) \
+	$(SIM_PLUSARGS)
+
+# builds into one folder wait for each other, and Verilator skips a build whose inputs did not change
+sim-build-verilator: sim-check
+	@mkdir -p $(VL_DIR)
+	@flock $(VL_DIR)/.lock $(VL_BUILD) > $(VL_DIR)/build.log 2>&1 || \
+		{ tail -n 60 $(VL_DIR)/build.log; echo "sim: Verilator build of $(TB) failed, see $(VL_DIR)/build.log" >&2; exit 1; }
+
+sim-verilator: sim-build-verilator
+	$(call run_sim,$(VL_RUN))
+
+# with EXPECT set, the output of a run must hold that text
+run_sim = $(if $(EXPECT),$(1) 2>&1 | tee $(SIM_OUT)/sim.log; grep -qF -- '$(EXPECT)' $(SIM_OUT)/sim.log || \
+	{ echo "sim: the output lacks '$(EXPECT)'" >&2; exit 1; },$(1))
+
+# flows
+include tools/flow.mk
+
+coverage formal mutants pnr model:
+	@echo "make $@: not built yet" >&2; exit 1
+
+tools-check: flow-tools-check
+	@for tool in $(VERILATOR) $(SLANG) $(CXX) $(PYTHON) flock; do \
+		command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+	@$(PYTHON) --version
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:
