@@ -26,13 +26,15 @@ list_paths = $(shell sed -e 's://.*$$::' -e 's:#.*$$::' $(1) 2>/dev/null)
 MODEL_FILES := $(call list_paths,$(MODEL_LIST))
 MACROS := $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(MODEL_FILES) /dev/null)
 
-.PHONY: help lint elab test synth sim sim-build sim-check sim-verilator sim-build-verilator coverage formal mutants pnr model tools-check clean FORCE
+.PHONY: help lint elab test synth sim sim-build sim-check sim-verilator sim-build-verilator coverage formal mutants pnr tools-check clean detection thresholds FORCE
 
 help:
 	@echo "make lint        Verilator and slang on each build and the checkers"
 	@echo "make elab        synthesis reads each build: no latch, loop, undriven or multiply driven net"
 	@echo "make test        the tests of dv/tests.list (TESTS='name ...' for some)"
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
+	@echo "make detection   200-trial detection and false-alarm runs on the reference model"
+	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
 	@echo "make sim TB=name [SIM=$(subst $(eval) ,|,$(SIMULATORS))] [SEED=n] [RANDINIT=1 DUT=module] [PLUSARGS=..] [WAVES=1] [EXPECT=text]"
 	@echo "make sim-build TB=name [SIM=..]"
 	@echo "make tools-check the tools the flow needs, with their versions"
@@ -125,8 +127,18 @@ run_sim = $(if $(EXPECT),$(1) 2>&1 | tee $(SIM_OUT)/sim.log; grep -qF -- '$(EXPE
 # flows
 include tools/flow.mk
 
-coverage formal mutants pnr model:
+coverage formal mutants pnr:
 	@echo "make $@: not built yet" >&2; exit 1
+
+# detection budget on the reference model
+MODEL_TOOL := $(PYTHON) dv/py/sacq_tools.py sacq_model
+
+detection:
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm
+
+# the reset value of FINE_THRESHOLD, from seeds that no target uses
+thresholds:
+	$(MODEL_TOOL) trials --count 400 --noise-only --seed 90000 --quantile 0.98
 
 tools-check: flow-tools-check
 	@for tool in $(VERILATOR) $(SLANG) $(CXX) $(PYTHON) flock; do \
