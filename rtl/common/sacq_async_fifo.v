@@ -1,0 +1,112 @@
+module sacq_async_fifo #(
+    parameter WIDTH  = 32,
+    parameter ADDR_W = 5
+) (
+    input  wire             wr_clk,
+    input  wire             wr_rst_n,
+    input  wire             s_valid,
+    output wire             s_ready,
+    input  wire [WIDTH-1:0] s_data,
+    input  wire             rd_clk,
+    input  wire             rd_rst_n,
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data,
+    output wire [ ADDR_W:0] rd_level
+);
+
+  localparam DEPTH = 1 << ADDR_W;
+  localparam PTR_W = ADDR_W + 1;
+
+  reg  [PTR_W-1:0] wr_bin_reg;
+  reg  [PTR_W-1:0] wr_gray_reg;
+  reg              wr_full_reg;
+  wire [PTR_W-1:0] rd_gray_sync;
+  reg  [PTR_W-1:0] rd_bin_reg;
+  reg  [PTR_W-1:0] rd_gray_reg;
+  reg              rd_empty_reg;
+  reg  [PTR_W-1:0] rd_level_reg;
+  wire [PTR_W-1:0] wr_gray_sync;
+  wire [PTR_W-1:0] wr_bin_sync;
+
+  // write side
+  wire             push = s_valid & ~wr_full_reg;
+  wire [PTR_W-1:0] wr_bin_next = wr_bin_reg + {{(PTR_W - 1) {1'b0}}, push};
+  wire [PTR_W-1:0] wr_gray_next = wr_bin_next ^ (wr_bin_next >> 1);
+  wire [PTR_W-1:0] full_gray = rd_gray_sync ^ {2'b11, {(PTR_W - 2) {1'b0}}};
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      wr_bin_reg  <= {PTR_W{1'b0}};
+      wr_gray_reg <= {PTR_W{1'b0}};
+      wr_full_reg <= 1'b0;
+    end else begin
+      wr_bin_reg  <= wr_bin_next;
+      wr_gray_reg <= wr_gray_next;
+      wr_full_reg <= (wr_gray_next == full_gray);
+    end
+  end
+
+  // storage, no reset
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge wr_clk) begin
+    if (push) begin
+      mem[wr_bin_reg[ADDR_W-1:0]] <= s_data;
+    end
+  end
+
+  assign s_ready = ~wr_full_reg;
+
+  sacq_sync #(
+      .WIDTH (PTR_W),
+      .STAGES(2)
+  ) u_rd_gray_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_rst_n),
+      .d    (rd_gray_reg),
+      .q    (rd_gray_sync)
+  );
+
+  // read side
+  wire             pop = m_ready & ~rd_empty_reg;
+  wire [PTR_W-1:0] rd_bin_next = rd_bin_reg + {{(PTR_W - 1) {1'b0}}, pop};
+  wire [PTR_W-1:0] rd_gray_next = rd_bin_next ^ (rd_bin_next >> 1);
+
+  sacq_sync #(
+      .WIDTH (PTR_W),
+      .STAGES(2)
+  ) u_wr_gray_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    (wr_gray_reg),
+      .q    (wr_gray_sync)
+  );
+
+  // gray to binary
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < PTR_W; bit_index = bit_index + 1) begin : g_gray_to_bin
+      assign wr_bin_sync[bit_index] = ^wr_gray_sync[PTR_W-1:bit_index];
+    end
+  endgenerate
+
+  always @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      rd_bin_reg   <= {PTR_W{1'b0}};
+      rd_gray_reg  <= {PTR_W{1'b0}};
+      rd_empty_reg <= 1'b1;
+      rd_level_reg <= {PTR_W{1'b0}};
+    end else begin
+      rd_bin_reg   <= rd_bin_next;
+      rd_gray_reg  <= rd_gray_next;
+      rd_empty_reg <= (rd_gray_next == wr_gray_sync);
+      rd_level_reg <= wr_bin_sync - rd_bin_next;
+    end
+  end
+
+  assign m_valid  = ~rd_empty_reg;
+  assign m_data   = mem[rd_bin_reg[ADDR_W-1:0]];
+  assign rd_level = rd_level_reg;
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/models/fakeram_256x128.v
+rtl/models/fakeram_256x64.v
+rtl/models/fakeram7_128x64.v
+rtl/models/fakeram7_256x32.v
+rtl/models/fakeram7_2048x39.v
