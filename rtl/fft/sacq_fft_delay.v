@@ -1,0 +1,121 @@
+module sacq_fft_delay #(
+    parameter DELAY = 1,
+    parameter WIDTH = 32
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             flush,
+    input  wire             advance,
+    input  wire [WIDTH-1:0] s_data,
+    output wire [WIDTH-1:0] m_data,
+    input  wire             sleep,
+    output wire             awake
+);
+
+  localparam integer RAM_MIN_DELAY = 256;
+
+  generate
+    if (DELAY >= RAM_MIN_DELAY) begin : g_ram
+
+      // Two samples share one word, so the single-port RAM writes in even
+      // phases and reads in odd phases. A word is read back two slots ahead of
+      // the write pointer, which with the packing and the read latency gives
+      // exactly DELAY cycles.
+      localparam integer WORDS = DELAY / 2;
+      localparam integer ADDR_W = $clog2(WORDS);
+      localparam integer WORD_W = 2 * WIDTH;
+      localparam [ADDR_W-1:0] READ_AHEAD = 2;
+
+      reg               read_phase_reg;
+      reg  [ADDR_W-1:0] slot_reg;
+      reg  [ WIDTH-1:0] pack_reg;
+      reg  [WORD_W-1:0] word_reg;
+      reg  [ WIDTH-1:0] out_low_reg;
+      reg  [ WIDTH-1:0] out_high_reg;
+      wire [WORD_W-1:0] ram_rdata;
+      wire [ADDR_W-1:0] ram_addr;
+
+      // phase and write pointer
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          read_phase_reg <= 1'b0;
+          slot_reg <= {ADDR_W{1'b0}};
+        end else if (advance) begin
+          read_phase_reg <= ~read_phase_reg;
+          if (!read_phase_reg) begin
+            slot_reg <= slot_reg + 1'b1;
+          end
+        end
+      end
+
+      // packing
+      always @(posedge clk) begin
+        if (advance) begin
+          if (!read_phase_reg) begin
+            pack_reg <= s_data;
+          end else begin
+            word_reg <= {s_data, pack_reg};
+          end
+        end
+      end
+
+      assign ram_addr = read_phase_reg ? slot_reg + READ_AHEAD : slot_reg;
+
+      sacq_ram_sp #(
+          .DEPTH(WORDS),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (advance),
+          .we   (~read_phase_reg),
+          .addr (ram_addr),
+          .wdata(word_reg),
+          .rdata(ram_rdata),
+          .sleep(sleep),
+          .awake(awake)
+      );
+
+      // unpacking
+      always @(posedge clk) begin
+        if (advance) begin
+          if (read_phase_reg) begin
+            out_low_reg  <= ram_rdata[WIDTH-1:0];
+            out_high_reg <= ram_rdata[WORD_W-1:WIDTH];
+          end else begin
+            out_low_reg <= out_high_reg;
+          end
+        end
+      end
+
+      assign m_data = out_low_reg;
+
+    end else begin : g_flops
+
+      reg [DELAY*WIDTH-1:0] line_reg;
+
+      if (DELAY > 1) begin : g_shift
+        always @(posedge clk) begin
+          if (advance) begin
+            line_reg <= {line_reg[(DELAY-1)*WIDTH-1:0], s_data};
+          end
+        end
+      end else begin : g_single
+        always @(posedge clk) begin
+          if (advance) begin
+            line_reg <= s_data;
+          end
+        end
+      end
+
+      assign m_data = line_reg[DELAY*WIDTH-1-:WIDTH];
+      assign awake  = 1'b1;
+
+      // a flop line has no state to clear and nothing to put to sleep
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_controls = rst_n | flush | sleep;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+    end
+  endgenerate
+
+endmodule

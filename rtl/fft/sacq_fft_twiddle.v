@@ -1,0 +1,254 @@
+module sacq_fft_twiddle #(
+    parameter SPAN = 2
+) (
+    clk,
+    rst_n,
+    flush,
+    s_valid,
+    s_first,
+    s_last,
+    s_re,
+    s_im,
+    s_sat,
+    m_valid,
+    m_first,
+    m_last,
+    m_re,
+    m_im,
+    m_sat
+);
+
+  `include "sacq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire s_valid;
+  input wire s_first;
+  input wire s_last;
+  input wire [DATA_W-1:0] s_re;
+  input wire [DATA_W-1:0] s_im;
+  input wire s_sat;
+  output wire m_valid;
+  output wire m_first;
+  output wire m_last;
+  output wire [DATA_W-1:0] m_re;
+  output wire [DATA_W-1:0] m_im;
+  output wire m_sat;
+
+  localparam integer SPAN_LOG2 = $clog2(SPAN);
+  localparam integer INDEX_W = FFT_LOG2;
+  localparam integer STRIDE_LOG2 = FFT_LOG2 - SPAN_LOG2 - 2;
+  localparam integer OCTANT_LOG2 = FFT_LOG2 - 3;
+  localparam integer ROM_INDEX_W = OCTANT_LOG2 + 1;
+  localparam integer MAGNITUDE_W = TWIDDLE_W - 1;
+  localparam integer PRODUCT_W = DATA_W + TWIDDLE_W;
+  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer PRODUCT_SHIFT = TWIDDLE_W - 2;
+  localparam integer ROUNDED_W = SUM_W - PRODUCT_SHIFT;
+  localparam integer OCTANT_STEPS = 1 << OCTANT_LOG2;
+  localparam integer COMPLEX_W = 2 * DATA_W;
+  localparam [ROM_INDEX_W-1:0] OCTANT_END = OCTANT_STEPS[ROM_INDEX_W-1:0];
+  localparam [SUM_W-1:0] PRODUCT_HALF = {
+    {(SUM_W - PRODUCT_SHIFT) {1'b0}}, 1'b1, {(PRODUCT_SHIFT - 1) {1'b0}}
+  };
+  localparam [DATA_W-1:0] DATA_MAX = {1'b0, {(DATA_W - 1) {1'b1}}};
+  localparam [DATA_W-1:0] DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
+
+  // input position
+  reg  [INDEX_W-1:0] in_count_reg;
+  wire [INDEX_W-1:0] in_index = s_first ? {INDEX_W{1'b0}} : in_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_count_reg <= {INDEX_W{1'b0}};
+    end else if (s_valid) begin
+      in_count_reg <= in_index + 1'b1;
+    end
+  end
+
+  // exponent m x K[u] x stride, K = {0, 2, 1, 3}
+  wire [SPAN_LOG2-1:0] offset = in_index[SPAN_LOG2-1:0];
+  wire [          1:0] quarter = in_index[SPAN_LOG2+1:SPAN_LOG2];
+  wire [  INDEX_W-1:0] offset_wide = {{(INDEX_W - SPAN_LOG2) {1'b0}}, offset};
+  reg  [  INDEX_W-1:0] multiple;
+
+  always @(*) begin
+    case (quarter)
+      2'd1: multiple = offset_wide << 1;
+      2'd2: multiple = offset_wide;
+      2'd3: multiple = offset_wide + (offset_wide << 1);
+      default: multiple = {INDEX_W{1'b0}};
+    endcase
+  end
+
+  wire [INDEX_W-1:0] exponent = multiple << STRIDE_LOG2;
+  wire [2:0] octant = exponent[INDEX_W-1:OCTANT_LOG2];
+  wire [ROM_INDEX_W-1:0] octant_offset = {1'b0, exponent[OCTANT_LOG2-1:0]};
+
+  // Odd octants run backwards through the table. Swap and signs give
+  // W = (cos, -sin) from the first octant.
+  wire [ROM_INDEX_W-1:0] rom_index = octant[0] ? OCTANT_END - octant_offset : octant_offset;
+  wire swap = octant[0] ^ octant[1];
+  wire negate_re = octant[1] ^ octant[2];
+  wire negate_im = ~octant[2];
+
+  // pipeline controls
+  localparam integer STAGES = 4;
+
+  reg [STAGES-1:0] valid_reg;
+  reg [STAGES-1:0] first_reg;
+  reg [STAGES-1:0] last_reg;
+  reg [STAGES-1:0] upstream_sat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= {STAGES{1'b0}};
+      first_reg <= {STAGES{1'b0}};
+      last_reg <= {STAGES{1'b0}};
+      upstream_sat_reg <= {STAGES{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[STAGES-2:0], s_valid};
+      first_reg <= {first_reg[STAGES-2:0], s_valid & s_first};
+      last_reg <= {last_reg[STAGES-2:0], s_valid & s_last};
+      upstream_sat_reg <= {upstream_sat_reg[STAGES-2:0], s_valid & s_last & s_sat};
+    end
+  end
+
+  // stage 1: table index
+  reg [ROM_INDEX_W-1:0] rom_index_reg;
+  reg                   swap_reg;
+  reg                   negate_re_reg;
+  reg                   negate_im_reg;
+  reg [  COMPLEX_W-1:0] sample1_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      rom_index_reg <= rom_index;
+      swap_reg      <= swap;
+      negate_re_reg <= negate_re;
+      negate_im_reg <= negate_im;
+      sample1_reg   <= {s_re, s_im};
+    end
+  end
+
+  // stage 2: twiddle
+  wire [MAGNITUDE_W-1:0] cos_magnitude;
+  wire [MAGNITUDE_W-1:0] sin_magnitude;
+
+  sacq_fft_twiddle_rom u_rom (
+      .index        (rom_index_reg),
+      .cos_magnitude(cos_magnitude),
+      .sin_magnitude(sin_magnitude)
+  );
+
+  wire [TWIDDLE_W-1:0] magnitude_re = {1'b0, swap_reg ? sin_magnitude : cos_magnitude};
+  wire [TWIDDLE_W-1:0] magnitude_im = {1'b0, swap_reg ? cos_magnitude : sin_magnitude};
+
+  reg  [TWIDDLE_W-1:0] twiddle_re_reg;
+  reg  [TWIDDLE_W-1:0] twiddle_im_reg;
+  reg  [COMPLEX_W-1:0] sample2_reg;
+
+  always @(posedge clk) begin
+    if (valid_reg[0]) begin
+      twiddle_re_reg <= negate_re_reg ? -magnitude_re : magnitude_re;
+      twiddle_im_reg <= negate_im_reg ? -magnitude_im : magnitude_im;
+      sample2_reg    <= sample1_reg;
+    end
+  end
+
+  // stage 3: products
+  wire signed [   DATA_W-1:0] a = $signed(sample2_reg[COMPLEX_W-1:DATA_W]);
+  wire signed [   DATA_W-1:0] b = $signed(sample2_reg[DATA_W-1:0]);
+  wire signed [TWIDDLE_W-1:0] c = $signed(twiddle_re_reg);
+  wire signed [TWIDDLE_W-1:0] d = $signed(twiddle_im_reg);
+
+  reg signed  [PRODUCT_W-1:0] ac_reg;
+  reg signed  [PRODUCT_W-1:0] bd_reg;
+  reg signed  [PRODUCT_W-1:0] ad_reg;
+  reg signed  [PRODUCT_W-1:0] bc_reg;
+
+  always @(posedge clk) begin
+    if (valid_reg[1]) begin
+      ac_reg <= a * c;
+      bd_reg <= b * d;
+      ad_reg <= a * d;
+      bc_reg <= b * c;
+    end
+  end
+
+  // stage 4: sums
+  reg [SUM_W-1:0] sum_re_reg;
+  reg [SUM_W-1:0] sum_im_reg;
+
+  always @(posedge clk) begin
+    if (valid_reg[2]) begin
+      sum_re_reg <= {ac_reg[PRODUCT_W-1], ac_reg} - {bd_reg[PRODUCT_W-1], bd_reg};
+      sum_im_reg <= {ad_reg[PRODUCT_W-1], ad_reg} + {bc_reg[PRODUCT_W-1], bc_reg};
+    end
+  end
+
+  // stage 5: round, shift and clip
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] round_re = sum_re_reg + PRODUCT_HALF;
+  wire [SUM_W-1:0] round_im = sum_im_reg + PRODUCT_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROUNDED_W-1:0] rounded_re = round_re[SUM_W-1:PRODUCT_SHIFT];
+  wire [ROUNDED_W-1:0] rounded_im = round_im[SUM_W-1:PRODUCT_SHIFT];
+  wire fits_re = rounded_re[ROUNDED_W-1:DATA_W-1] ==
+      {(ROUNDED_W - DATA_W + 1) {rounded_re[ROUNDED_W-1]}};
+  wire fits_im = rounded_im[ROUNDED_W-1:DATA_W-1] ==
+      {(ROUNDED_W - DATA_W + 1) {rounded_im[ROUNDED_W-1]}};
+  wire [DATA_W-1:0] clip_re = fits_re ? rounded_re[DATA_W-1:0] :
+      rounded_re[ROUNDED_W-1] ? DATA_MIN : DATA_MAX;
+  wire [DATA_W-1:0] clip_im = fits_im ? rounded_im[DATA_W-1:0] :
+      rounded_im[ROUNDED_W-1] ? DATA_MIN : DATA_MAX;
+  wire clipped = ~(fits_re & fits_im);
+
+  // saturation of the frame
+  wire output_last = valid_reg[3] & last_reg[3];
+  reg sat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sat_reg <= 1'b0;
+    end else if (valid_reg[3]) begin
+      sat_reg <= ~last_reg[3] & (sat_reg | clipped);
+    end
+  end
+
+  // output register
+  reg                 m_valid_reg;
+  reg                 m_first_reg;
+  reg                 m_last_reg;
+  reg                 m_sat_reg;
+  reg [COMPLEX_W-1:0] m_sample_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      m_valid_reg <= 1'b0;
+      m_first_reg <= 1'b0;
+      m_last_reg  <= 1'b0;
+      m_sat_reg   <= 1'b0;
+    end else begin
+      m_valid_reg <= valid_reg[3];
+      m_first_reg <= valid_reg[3] & first_reg[3];
+      m_last_reg  <= output_last;
+      m_sat_reg   <= output_last & (sat_reg | clipped | upstream_sat_reg[3]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_reg[3]) begin
+      m_sample_reg <= {clip_re, clip_im};
+    end
+  end
+
+  assign m_valid = m_valid_reg;
+  assign m_first = m_first_reg;
+  assign m_last = m_last_reg;
+  assign m_re = m_sample_reg[COMPLEX_W-1:DATA_W];
+  assign m_im = m_sample_reg[DATA_W-1:0];
+  assign m_sat = m_sat_reg;
+
+endmodule
