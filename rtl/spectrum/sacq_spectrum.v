@@ -1,0 +1,671 @@
+module sacq_spectrum (
+    clk,
+    rst_n,
+    flush,
+    busy,
+    s_valid,
+    s_first,
+    s_last,
+    s_index,
+    s_re,
+    s_im,
+    s_tag,
+    s_inverse,
+    clear_bank,
+    clear_code,
+    bank_written,
+    code_written,
+    frame_start,
+    frame_active,
+    frame_block,
+    frame_rotation,
+    frame_prod_shift,
+    frame_tag,
+    frame_schedule,
+    m_valid,
+    m_first,
+    m_last,
+    m_re,
+    m_im,
+    m_tag,
+    m_inverse,
+    m_schedule,
+    m_sat,
+    m_code_re,
+    m_code_im,
+    s_code_re,
+    s_code_im,
+    sleep,
+    bank_enable,
+    awake
+);
+
+  parameter BANKS = 4;
+  parameter HAS_CODE = 1;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sacq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BLOCK_W = 4;
+  localparam integer TYPE_W = 2;
+  localparam integer ROTATION_W = 4;
+  localparam integer WORD_W = 2 * DATA_W;
+  localparam integer PRODUCT_W = 2 * DATA_W;
+  localparam integer HALF_W = DATA_W / 2;
+  localparam integer HIGH_W = DATA_W + HALF_W;
+  localparam integer LOW_W = DATA_W + HALF_W + 1;
+  localparam integer SUM_W = PRODUCT_W + 1;
+
+  // start to first sample: address, array, read register, select, half
+  // products, products, sums, scale and saturate
+  localparam integer NATURAL_LATENCY = 8;
+  localparam integer START_DELAY = SPECTRUM_LATENCY - NATURAL_LATENCY;
+
+  localparam integer LAST_INDEX = FFT_N - 1;
+  localparam [FFT_LOG2-1:0] LAST_BIN = LAST_INDEX[FFT_LOG2-1:0];
+  localparam [BLOCK_W:0] BANK_COUNT = BANKS[BLOCK_W:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  output wire busy;
+
+  input wire s_valid;
+  input wire s_first;
+  input wire s_last;
+  input wire [FFT_LOG2-1:0] s_index;
+  input wire [DATA_W-1:0] s_re;
+  input wire [DATA_W-1:0] s_im;
+  // only the type and block fields of a forward frame are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TAG_W-1:0] s_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_inverse;
+
+  input wire [BANKS-1:0] clear_bank;
+  input wire clear_code;
+  output wire [BANKS-1:0] bank_written;
+  output wire code_written;
+
+  input wire frame_start;
+  input wire frame_active;
+  input wire [BLOCK_W-1:0] frame_block;
+  input wire [ROTATION_W-1:0] frame_rotation;
+  input wire [SHIFT_W-1:0] frame_prod_shift;
+  input wire [TAG_W-1:0] frame_tag;
+  input wire [SCHEDULE_W-1:0] frame_schedule;
+
+  output wire m_valid;
+  output wire m_first;
+  output wire m_last;
+  output wire [DATA_W-1:0] m_re;
+  output wire [DATA_W-1:0] m_im;
+  output wire [TAG_W-1:0] m_tag;
+  output wire m_inverse;
+  output wire [SCHEDULE_W-1:0] m_schedule;
+  output wire m_sat;
+
+  output wire [DATA_W-1:0] m_code_re;
+  output wire [DATA_W-1:0] m_code_im;
+  input wire [DATA_W-1:0] s_code_re;
+  input wire [DATA_W-1:0] s_code_im;
+
+  input wire sleep;
+  input wire [BANKS-1:0] bank_enable;
+  output wire awake;
+
+  // forward frame capture
+  wire [TYPE_W-1:0] input_type = s_tag[TAG_TYPE_LSB+:TYPE_W];
+  wire [BLOCK_W-1:0] input_block = s_tag[TAG_BLOCK_LSB+:BLOCK_W];
+  wire input_code = (input_type == FRAME_CODE) && (HAS_CODE != 0);
+  wire input_signal = (input_type == FRAME_SIGNAL) && ({1'b0, input_block} < BANK_COUNT);
+  wire first_taken = s_valid && s_first && !s_inverse && (input_code || input_signal);
+
+  reg in_frame_reg;
+  reg in_code_reg;
+  reg [BLOCK_W-1:0] in_block_reg;
+
+  wire sample_taken = !flush && (first_taken || (s_valid && !s_first && in_frame_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_frame_reg <= 1'b0;
+    end else if (s_valid && s_first) begin
+      in_frame_reg <= first_taken && !s_last;
+    end else if (s_valid && s_last) begin
+      in_frame_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_taken) begin
+      in_code_reg  <= input_code;
+      in_block_reg <= input_block;
+    end
+  end
+
+  // bin order
+  wire [FFT_LOG2-1:0] input_bin;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < FFT_LOG2; bit_index = bit_index + 1) begin : g_bitrev
+      assign input_bin[bit_index] = s_index[FFT_LOG2-1-bit_index];
+    end
+  endgenerate
+
+  // write register
+  reg write_valid_reg;
+  reg write_last_reg;
+  reg write_code_reg;
+  reg [BLOCK_W-1:0] write_block_reg;
+  reg [FFT_LOG2-1:0] write_addr_reg;
+  reg [WORD_W-1:0] write_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= sample_taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sample_taken) begin
+      write_last_reg  <= s_last;
+      write_code_reg  <= s_first ? input_code : in_code_reg;
+      write_block_reg <= s_first ? input_block : in_block_reg;
+      write_addr_reg  <= input_bin;
+      write_data_reg  <= {s_re, s_im};
+    end
+  end
+
+  wire write_done = write_valid_reg && write_last_reg;
+
+  // written flags
+  // A clear wins over a set in the same cycle, because the clear belongs to
+  // a newer frame than the one completing.
+  reg [BANKS-1:0] bank_written_reg;
+  reg code_written_reg;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_flag
+      localparam [BLOCK_W-1:0] BANK_INDEX = bank;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush || clear_bank[bank]) begin
+          bank_written_reg[bank] <= 1'b0;
+        end else if (write_done && !write_code_reg && (write_block_reg == BANK_INDEX)) begin
+          bank_written_reg[bank] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || clear_code || (HAS_CODE == 0)) begin
+      code_written_reg <= 1'b0;
+    end else if (write_done && write_code_reg) begin
+      code_written_reg <= 1'b1;
+    end
+  end
+
+  assign bank_written = bank_written_reg;
+  assign code_written = code_written_reg;
+
+  // inverse frame start
+  wire start = frame_start && !flush;
+  wire begin_read;
+  wire begin_active;
+  wire [BLOCK_W-1:0] begin_block;
+  wire [ROTATION_W-1:0] begin_rotation;
+  wire [SHIFT_W-1:0] begin_shift;
+  wire start_pending;
+
+  reg [TAG_W-1:0] tag_reg;
+  reg [SCHEDULE_W-1:0] schedule_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      tag_reg      <= frame_tag;
+      schedule_reg <= frame_schedule;
+    end
+  end
+
+  generate
+    if (START_DELAY > 0) begin : g_start_delay
+      reg [START_DELAY-1:0] start_delay_reg;
+      reg active_reg;
+      reg [BLOCK_W-1:0] block_reg;
+      reg [ROTATION_W-1:0] rotation_reg;
+      reg [SHIFT_W-1:0] shift_reg;
+      integer stage;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          start_delay_reg <= {START_DELAY{1'b0}};
+        end else begin
+          start_delay_reg[0] <= start;
+          for (stage = 1; stage < START_DELAY; stage = stage + 1) begin
+            start_delay_reg[stage] <= start_delay_reg[stage-1];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (start) begin
+          active_reg   <= frame_active;
+          block_reg    <= frame_block;
+          rotation_reg <= frame_rotation;
+          shift_reg    <= frame_prod_shift;
+        end
+      end
+
+      assign begin_read = start_delay_reg[START_DELAY-1] && !flush;
+      assign begin_active = active_reg;
+      assign begin_block = block_reg;
+      assign begin_rotation = rotation_reg;
+      assign begin_shift = shift_reg;
+      assign start_pending = |start_delay_reg;
+    end else if (START_DELAY < 0) begin : g_latency_too_short
+      // SPECTRUM_LATENCY is below what the pipeline needs
+      sacq_spectrum_latency_too_short u_latency_too_short ();
+    end else begin : g_start_direct
+      assign begin_read = start;
+      assign begin_active = frame_active;
+      assign begin_block = frame_block;
+      assign begin_rotation = frame_rotation;
+      assign begin_shift = frame_prod_shift;
+      assign start_pending = 1'b0;
+    end
+  endgenerate
+
+  // read walk
+  // The code lane reads its code spectrum for every inverse frame, including
+  // those where only the other lane outputs.
+  reg read_run_reg;
+  reg read_active_reg;
+  reg [BLOCK_W-1:0] read_block_reg;
+  reg [SHIFT_W-1:0] read_shift_reg;
+  reg [FFT_LOG2-1:0] read_bin_reg;
+  reg [FFT_LOG2-1:0] read_addr_reg;
+
+  wire read_begin = begin_read && (begin_active || (HAS_CODE != 0));
+  wire read_last = read_bin_reg == LAST_BIN;
+  wire signal_read = read_run_reg && read_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_run_reg    <= 1'b0;
+      read_active_reg <= 1'b0;
+      read_bin_reg    <= {FFT_LOG2{1'b0}};
+    end else if (read_begin) begin
+      read_run_reg    <= 1'b1;
+      read_active_reg <= begin_active;
+      read_bin_reg    <= {FFT_LOG2{1'b0}};
+    end else if (read_run_reg) begin
+      read_run_reg <= !read_last;
+      read_bin_reg <= read_bin_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_begin) begin
+      read_block_reg <= begin_block;
+      read_shift_reg <= begin_shift;
+      read_addr_reg  <= {{(FFT_LOG2 - ROTATION_W) {begin_rotation[ROTATION_W-1]}}, begin_rotation};
+    end else if (read_run_reg) begin
+      read_addr_reg <= read_addr_reg + 1'b1;
+    end
+  end
+
+  // spectrum memories
+  // Accesses are held off during reset, because the control registers are
+  // only cleared by the first reset edge and may start in any state.
+  wire [BANKS*WORD_W-1:0] bank_rdata;
+  wire [BANKS-1:0] bank_awake;
+  wire [BANKS-1:0] bank_reads;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BLOCK_W-1:0] BANK_INDEX = bank;
+      wire bank_write = rst_n && write_valid_reg && !write_code_reg &&
+          (write_block_reg == BANK_INDEX);
+      wire bank_read = rst_n && signal_read && (read_block_reg == BANK_INDEX);
+
+      assign bank_reads[bank] = bank_read;
+
+      sacq_ram_sp #(
+          .DEPTH(FFT_N),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_write || bank_read),
+          .we   (bank_write),
+          .addr (bank_write ? write_addr_reg : read_addr_reg),
+          .wdata(write_data_reg),
+          .rdata(bank_rdata[bank*WORD_W+:WORD_W]),
+          .sleep(sleep || !bank_enable[bank]),
+          .awake(bank_awake[bank])
+      );
+    end
+  endgenerate
+
+  wire [WORD_W-1:0] code_rdata;
+  wire code_awake;
+
+  generate
+    if (HAS_CODE != 0) begin : g_code
+      wire code_write = rst_n && write_valid_reg && write_code_reg;
+      wire code_read = rst_n && read_run_reg;
+
+      sacq_ram_sp #(
+          .DEPTH(FFT_N),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (code_write || code_read),
+          .we   (code_write),
+          .addr (code_write ? write_addr_reg : read_bin_reg),
+          .wdata(write_data_reg),
+          .rdata(code_rdata),
+          .sleep(sleep),
+          .awake(code_awake)
+      );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_code_input = ^{s_code_re, s_code_im};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign m_code_re = code_rdata[WORD_W-1:DATA_W];
+      assign m_code_im = code_rdata[DATA_W-1:0];
+    end else begin : g_no_code
+      assign code_rdata = {s_code_re, s_code_im};
+      assign code_awake = 1'b1;
+      assign m_code_re  = {DATA_W{1'b0}};
+      assign m_code_im  = {DATA_W{1'b0}};
+    end
+  endgenerate
+
+  assign awake = code_awake && &(bank_awake | ~bank_enable);
+
+  // read pipeline
+  reg array_valid_reg;
+  reg array_first_reg;
+  reg array_last_reg;
+  reg [BANKS-1:0] array_select_reg;
+  reg [SHIFT_W-1:0] array_shift_reg;
+  reg data_valid_reg;
+  reg data_first_reg;
+  reg data_last_reg;
+  reg [BANKS-1:0] data_select_reg;
+  reg [SHIFT_W-1:0] data_shift_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      array_valid_reg <= 1'b0;
+      data_valid_reg  <= 1'b0;
+    end else begin
+      array_valid_reg <= signal_read;
+      data_valid_reg  <= array_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (signal_read) begin
+      array_first_reg  <= read_bin_reg == {FFT_LOG2{1'b0}};
+      array_last_reg   <= read_last;
+      array_select_reg <= bank_reads;
+      array_shift_reg  <= read_shift_reg;
+    end
+    if (array_valid_reg) begin
+      data_first_reg  <= array_first_reg;
+      data_last_reg   <= array_last_reg;
+      data_select_reg <= array_select_reg;
+      data_shift_reg  <= array_shift_reg;
+    end
+  end
+
+  // bank select
+  // Each bank holds its last read word, so the select is one-hot. The
+  // selected words are registered because the select and a multiply do not
+  // fit in one cycle.
+  reg [WORD_W-1:0] signal_word;
+  integer select_bank;
+
+  always @(*) begin
+    signal_word = {WORD_W{1'b0}};
+    for (select_bank = 0; select_bank < BANKS; select_bank = select_bank + 1) begin
+      signal_word = signal_word |
+          (bank_rdata[select_bank*WORD_W+:WORD_W] & {WORD_W{data_select_reg[select_bank]}});
+    end
+  end
+
+  reg select_valid_reg;
+  reg select_first_reg;
+  reg select_last_reg;
+  reg [SHIFT_W-1:0] select_shift_reg;
+  reg [WORD_W-1:0] select_signal_reg;
+  reg [WORD_W-1:0] select_code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      select_valid_reg <= 1'b0;
+    end else begin
+      select_valid_reg <= data_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_valid_reg) begin
+      select_first_reg  <= data_first_reg;
+      select_last_reg   <= data_last_reg;
+      select_shift_reg  <= data_shift_reg;
+      select_signal_reg <= signal_word;
+      select_code_reg   <= code_rdata;
+    end
+  end
+
+  // half products
+  // Each 16 x 16 product is formed from two 16 x 8 products, one with the
+  // signed upper byte of the code rail and one with its unsigned lower byte,
+  // which the next stage adds. A whole multiply with its final carry chain
+  // does not fit in one cycle.
+  wire signed [DATA_W-1:0] signal_re = select_signal_reg[WORD_W-1:DATA_W];
+  wire signed [DATA_W-1:0] signal_im = select_signal_reg[DATA_W-1:0];
+  wire signed [HALF_W-1:0] code_re_high = select_code_reg[WORD_W-1:WORD_W-HALF_W];
+  wire signed [HALF_W:0] code_re_low = {1'b0, select_code_reg[DATA_W+HALF_W-1:DATA_W]};
+  wire signed [HALF_W-1:0] code_im_high = select_code_reg[DATA_W-1:HALF_W];
+  wire signed [HALF_W:0] code_im_low = {1'b0, select_code_reg[HALF_W-1:0]};
+
+  reg half_valid_reg;
+  reg half_first_reg;
+  reg half_last_reg;
+  reg [SHIFT_W-1:0] half_shift_reg;
+  reg [SUM_W-1:0] half_round_reg;
+  reg signed [HIGH_W-1:0] rr_high_reg;
+  reg signed [LOW_W-1:0] rr_low_reg;
+  reg signed [HIGH_W-1:0] ii_high_reg;
+  reg signed [LOW_W-1:0] ii_low_reg;
+  reg signed [HIGH_W-1:0] ir_high_reg;
+  reg signed [LOW_W-1:0] ir_low_reg;
+  reg signed [HIGH_W-1:0] ri_high_reg;
+  reg signed [LOW_W-1:0] ri_low_reg;
+
+  // the rounding constant is decoded here to keep it off the sum carry chain
+  wire [SUM_W-1:0] round_bit = {{(SUM_W - 1) {1'b0}}, 1'b1};
+  wire [SUM_W-1:0] select_round = (select_shift_reg == {SHIFT_W{1'b0}}) ? {SUM_W{1'b0}} :
+      round_bit << (select_shift_reg - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      half_valid_reg <= 1'b0;
+    end else begin
+      half_valid_reg <= select_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (select_valid_reg) begin
+      half_first_reg <= select_first_reg;
+      half_last_reg  <= select_last_reg;
+      half_shift_reg <= select_shift_reg;
+      half_round_reg <= select_round;
+      rr_high_reg    <= signal_re * code_re_high;
+      rr_low_reg     <= signal_re * code_re_low;
+      ii_high_reg    <= signal_im * code_im_high;
+      ii_low_reg     <= signal_im * code_im_low;
+      ir_high_reg    <= signal_im * code_re_high;
+      ir_low_reg     <= signal_im * code_re_low;
+      ri_high_reg    <= signal_re * code_im_high;
+      ri_low_reg     <= signal_re * code_im_low;
+    end
+  end
+
+  // whole products
+  wire [PRODUCT_W-1:0] rr_product = {rr_high_reg, {HALF_W{1'b0}}} +
+      {{(PRODUCT_W - LOW_W) {rr_low_reg[LOW_W-1]}}, rr_low_reg};
+  wire [PRODUCT_W-1:0] ii_product = {ii_high_reg, {HALF_W{1'b0}}} +
+      {{(PRODUCT_W - LOW_W) {ii_low_reg[LOW_W-1]}}, ii_low_reg};
+  wire [PRODUCT_W-1:0] ir_product = {ir_high_reg, {HALF_W{1'b0}}} +
+      {{(PRODUCT_W - LOW_W) {ir_low_reg[LOW_W-1]}}, ir_low_reg};
+  wire [PRODUCT_W-1:0] ri_product = {ri_high_reg, {HALF_W{1'b0}}} +
+      {{(PRODUCT_W - LOW_W) {ri_low_reg[LOW_W-1]}}, ri_low_reg};
+
+  reg product_valid_reg;
+  reg product_first_reg;
+  reg product_last_reg;
+  reg [SHIFT_W-1:0] product_shift_reg;
+  reg [SUM_W-1:0] product_round_reg;
+  reg [PRODUCT_W-1:0] product_rr_reg;
+  reg [PRODUCT_W-1:0] product_ii_reg;
+  reg [PRODUCT_W-1:0] product_ir_reg;
+  reg [PRODUCT_W-1:0] product_ri_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      product_valid_reg <= 1'b0;
+    end else begin
+      product_valid_reg <= half_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (half_valid_reg) begin
+      product_first_reg <= half_first_reg;
+      product_last_reg  <= half_last_reg;
+      product_shift_reg <= half_shift_reg;
+      product_round_reg <= half_round_reg;
+      product_rr_reg    <= rr_product;
+      product_ii_reg    <= ii_product;
+      product_ir_reg    <= ir_product;
+      product_ri_reg    <= ri_product;
+    end
+  end
+
+  // sums with the rounding constant
+  wire [SUM_W-1:0] rr_wide = {product_rr_reg[PRODUCT_W-1], product_rr_reg};
+  wire [SUM_W-1:0] ii_wide = {product_ii_reg[PRODUCT_W-1], product_ii_reg};
+  wire [SUM_W-1:0] ir_wide = {product_ir_reg[PRODUCT_W-1], product_ir_reg};
+  wire [SUM_W-1:0] ri_wide = {product_ri_reg[PRODUCT_W-1], product_ri_reg};
+
+  reg sum_valid_reg;
+  reg sum_first_reg;
+  reg sum_last_reg;
+  reg [SHIFT_W-1:0] sum_shift_reg;
+  reg [SUM_W-1:0] sum_re_reg;
+  reg [SUM_W-1:0] sum_im_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sum_valid_reg <= 1'b0;
+    end else begin
+      sum_valid_reg <= product_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (product_valid_reg) begin
+      sum_first_reg <= product_first_reg;
+      sum_last_reg  <= product_last_reg;
+      sum_shift_reg <= product_shift_reg;
+      sum_re_reg    <= rr_wide + ii_wide + product_round_reg;
+      sum_im_reg    <= ir_wide - ri_wide + product_round_reg;
+    end
+  end
+
+  // scale and saturate
+  wire signed [SUM_W-1:0] scaled_re = $signed(sum_re_reg) >>> sum_shift_reg;
+  wire signed [SUM_W-1:0] scaled_im = $signed(sum_im_reg) >>> sum_shift_reg;
+  wire re_high = !scaled_re[SUM_W-1] && (|scaled_re[SUM_W-2:DATA_W-1]);
+  wire re_low = scaled_re[SUM_W-1] && !(&scaled_re[SUM_W-2:DATA_W-1]);
+  wire im_high = !scaled_im[SUM_W-1] && (|scaled_im[SUM_W-2:DATA_W-1]);
+  wire im_low = scaled_im[SUM_W-1] && !(&scaled_im[SUM_W-2:DATA_W-1]);
+  wire [DATA_W-1:0] max_value = {1'b0, {(DATA_W - 1) {1'b1}}};
+  wire [DATA_W-1:0] min_value = {1'b1, {(DATA_W - 1) {1'b0}}};
+  wire [DATA_W-1:0] limited_re = re_high ? max_value : re_low ? min_value : scaled_re[DATA_W-1:0];
+  wire [DATA_W-1:0] limited_im = im_high ? max_value : im_low ? min_value : scaled_im[DATA_W-1:0];
+  wire sample_sat = re_high || re_low || im_high || im_low;
+
+  // output register
+  // Every output is zero outside a frame because the producers of a lane
+  // meet in an OR at the transform input.
+  reg out_valid_reg;
+  reg out_first_reg;
+  reg out_last_reg;
+  reg [DATA_W-1:0] out_re_reg;
+  reg [DATA_W-1:0] out_im_reg;
+  reg [TAG_W-1:0] out_tag_reg;
+  reg out_inverse_reg;
+  reg [SCHEDULE_W-1:0] out_schedule_reg;
+  reg out_sat_reg;
+  reg frame_sat_reg;
+
+  wire frame_sat_next = (!sum_first_reg && frame_sat_reg) || sample_sat;
+  wire descriptor_live = sum_valid_reg && sum_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_valid_reg    <= 1'b0;
+      out_first_reg    <= 1'b0;
+      out_last_reg     <= 1'b0;
+      out_re_reg       <= {DATA_W{1'b0}};
+      out_im_reg       <= {DATA_W{1'b0}};
+      out_tag_reg      <= {TAG_W{1'b0}};
+      out_inverse_reg  <= 1'b0;
+      out_schedule_reg <= {SCHEDULE_W{1'b0}};
+      out_sat_reg      <= 1'b0;
+      frame_sat_reg    <= 1'b0;
+    end else begin
+      out_valid_reg    <= sum_valid_reg;
+      out_first_reg    <= descriptor_live;
+      out_last_reg     <= sum_valid_reg && sum_last_reg;
+      out_re_reg       <= sum_valid_reg ? limited_re : {DATA_W{1'b0}};
+      out_im_reg       <= sum_valid_reg ? limited_im : {DATA_W{1'b0}};
+      out_tag_reg      <= descriptor_live ? tag_reg : {TAG_W{1'b0}};
+      out_inverse_reg  <= descriptor_live;
+      out_schedule_reg <= descriptor_live ? schedule_reg : {SCHEDULE_W{1'b0}};
+      out_sat_reg      <= sum_valid_reg && sum_last_reg && frame_sat_next;
+      if (sum_valid_reg) begin
+        frame_sat_reg <= frame_sat_next;
+      end
+    end
+  end
+
+  assign m_valid = out_valid_reg;
+  assign m_first = out_first_reg;
+  assign m_last = out_last_reg;
+  assign m_re = out_re_reg;
+  assign m_im = out_im_reg;
+  assign m_tag = out_tag_reg;
+  assign m_inverse = out_inverse_reg;
+  assign m_schedule = out_schedule_reg;
+  assign m_sat = out_sat_reg;
+
+  assign busy = in_frame_reg || write_valid_reg || start_pending || read_run_reg ||
+      array_valid_reg || data_valid_reg || select_valid_reg || half_valid_reg ||
+      product_valid_reg || sum_valid_reg || out_valid_reg;
+
+endmodule
