@@ -61,12 +61,16 @@ module sacq_fft_delay #(
 
       assign ram_addr = read_phase_reg ? slot_reg + READ_AHEAD : slot_reg;
 
+      // the advance comes from registers that are random until the first
+      // reset edge, so the RAM is kept idle in reset
+      wire ram_access = advance && rst_n;
+
       sacq_ram_sp #(
           .DEPTH(WORDS),
           .WIDTH(WORD_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (advance),
+          .ce   (ram_access),
           .we   (~read_phase_reg),
           .addr (ram_addr),
           .wdata(word_reg),
