@@ -166,14 +166,14 @@ Clocks and resets
 
 ``clk`` and ``fe_clk`` are asynchronous. Each reset is asserted asynchronously and released through a reset synchronizer in its own clock, and the logic behind it uses synchronous reset. A reset pulse of any length, even shorter than one ``fe_clk`` period, is seen by both domains.
 
-A core reset (``rst_n`` low) clears every register, the job queue, the result FIFO, the result port and all jobs. While the core is in reset and for the release sequence after it, ``s_apb_pready`` and ``m_res_valid`` stay low and ``irq`` is low. The front end stops writing the crossing FIFO and drops any capture until the core is out of reset. The core's crossing logic is released only after the front end confirms that its half of the crossing is clear, so no stale FIFO word can be read after a reset. An APB access started in the first cycle after ``s_apb_pready`` can first be high is served normally. Because ``PREADY`` stays low while the core is in reset or releasing, an access that starts earlier simply waits.
+A core reset (``rst_n`` low) clears every register, the job queue, the result FIFO, the result port and all jobs. The code RAM keeps its contents. From the first ``clk`` edge after ``rst_n`` falls, while the core is in reset and for the release sequence after it, ``s_apb_pready`` and ``m_res_valid`` stay low and ``irq`` is low. The front end stops writing the crossing FIFO and drops any capture until the core is out of reset. The core's crossing logic is released only after the front end confirms that its half of the crossing is clear, so no stale FIFO word can be read after a reset. An APB access started in the first cycle after ``s_apb_pready`` can first be high is served normally. Because ``PREADY`` stays low while the core is in reset or releasing, an access that starts earlier simply waits.
 
 A front-end reset (``fe_rst_n`` low) clears the front-end sample counter and ends any running capture. Banks that were complete stay filled, the partial bank is dropped, and ``ERROR_FLAGS.FE_RESET`` is set. Jobs that need a bank that will now never be filled retire with a capture-error record. A capture start during a front-end reset, or before the front end has confirmed its release, is refused like any start while the capture is not idle. Samples on ``fe_sample`` are ignored while either domain is in reset.
 
 Front-end samples and the snapshot
 ----------------------------------
 
-One sample is taken at every rising edge of ``fe_clk``. Its value is ``v = (1 - 2 sign) (1 + 2 magnitude)``, so one of +1, +3, -1, -3. A free-running 64-bit counter counts ``fe_clk`` edges from the end of the front-end reset. The count of the first captured sample is the snapshot's start count (``START_COUNT``), which is also sent with every hit on the result port.
+One sample is taken at every rising edge of ``fe_clk``. Its value is ``v = (1 - 2 sign) (1 + 2 magnitude)``, so one of +1, +3, -1, -3. A free-running 64-bit counter counts ``fe_clk`` edges from the end of the front-end reset: the sample taken at the third rising edge after ``fe_rst_n`` rises has the count 0. A core reset alone does not disturb the counter. The count of the first captured sample is the snapshot's start count (``START_COUNT``), which is also sent with every hit on the result port.
 
 A capture takes ``CAPTURE_LEN`` ms, that is ``16,368 x CAPTURE_LEN`` consecutive samples, into banks 0 to ``CAPTURE_LEN - 1``. Sample ``n`` of the snapshot (``n = 0`` is the first) is sample ``i = n mod 16,368`` of bank ``n / 16,368``. A bank is filled when all its samples are written. Jobs can be queued and can run while the capture is still filling later banks.
 
@@ -205,7 +205,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
+     - see text
      - [0] ``CAPTURE_RUNNING``, [1] ``CAPTURE_IDLE``, [2] ``BUSY`` (a job is queued or in flight), [3] ``ABORTING``, [4] ``CAPTURED`` (a capture was started since core reset), [13:8] ``QUEUE_LEVEL``, [31:16] ``FILLED`` (bank filled flags)
    * - 0x00C
      - ``IRQ_STATUS``
@@ -260,7 +260,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x034
      - ``FINE_THRESHOLD``
      - RW
-     - 0x0480
+     - 0x0613
      - [15:0] fine hit threshold, unsigned, 8 fraction bits
    * - 0x038
      - ``SAT_FLAGS``
@@ -318,7 +318,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - none
      - Slot ``s``, word ``w`` at 0x2000 + 128 s + 4 w
 
-``CTRL`` and ``STATUS`` bit names are used below without the register name where there is no doubt. The ``POWER_FORCE`` unit order is: 0 capture core side, 1 capture front-end side, 2 resampler, 3 transform, 4 spectrum, 5 detector, 6 fine bank. The RAM groups are: 16 snapshot banks, 17 code RAM, 18 spectrum RAMs, 19 transform and row-buffer RAMs. Forcing changes power only, never a result.
+After a reset ``STATUS`` reads 0 until the capture becomes idle, and then 0x2. Reads of ``JOB_PUSH`` and ``RESULT_POP`` return 0 without an error. ``CTRL`` and ``STATUS`` bit names are used below without the register name where there is no doubt. The ``POWER_FORCE`` unit order is: 0 capture core side, 1 capture front-end side, 2 resampler, 3 transform, 4 spectrum, 5 detector, 6 fine bank. The RAM groups are: 16 snapshot banks, 17 code RAM, 18 spectrum RAMs, 19 transform and row-buffer RAMs. Forcing changes power only, never a result.
 
 APB access
 ~~~~~~~~~~
@@ -358,7 +358,7 @@ Search
 Rows
 ~~~~
 
-A job with ``ROWS = R`` searches the rows ``d = -floor((R-1)/2)`` to ``ceil((R-1)/2)``, where row ``d`` is at Doppler ``CENTER + 2 d`` in 250 Hz steps (``d`` counts 500 Hz). Even rows belong to set A and odd rows to set B.
+A job with ``ROWS = R`` searches the rows ``d = -floor((R-1)/2)`` to ``ceil((R-1)/2)``, where row ``d`` is at Doppler ``CENTER + 2 d`` in 250 Hz steps (``d`` counts 500 Hz). Even rows belong to set A and odd rows to set B. A job without odd rows (``ROWS = 1``) runs no set B frames.
 
 Resampling
 ~~~~~~~~~~
@@ -448,9 +448,9 @@ Row ``e`` uses the carrier step ``IF_STEP + (dc + e) x 65,600`` (mod 2^32) with 
 
 For every millisecond ``b`` of the M and every cell, the correlator sums ``I = sum v COS[q_e(n)] c_j(n)`` and ``Q = sum -v SIN[q_e(n)] c_j(n)`` over the 16,368 samples of the millisecond (each within 18 bits), and adds ``I^2 + Q^2`` to the cell's sum (40 bits, never wraps). The fine peak is the largest sum, the earliest in the order ``e`` ascending then ``j`` ascending among equal sums. It gives the fine code phase ``(s0 + j) mod 16,368`` and the fine Doppler ``dc + e``.
 
-The noise figure converts the best row's ``SUM`` to fine units: ``NOISE = floor(SUM x 10,039,655 x 2^x)``, limited to 2^40 - 1, with ``x = 2 T + POWER_SHIFT - 62`` and ``T = popcount(SCALE_SIGNAL) + popcount(SCALE_CODE) + PROD_SHIFT + popcount(SCALE_INVERSE)``. The constant is 2^40 divided by the mean energy of a resampled GPS C/A code, 109,517 (the sum of squares of the code frame over PRN 1 to 32 ranges from 107,804 to 111,416). With noise alone, a coarse cell then has the mean ``M x 2,048^2 x E x N / (2^(2T) 2^POWER_SHIFT)`` per block energy ``N`` of the mixed samples and code energy ``E``, and a fine cell ``M x 16,368 x N``, so the two figures agree to within the code energy spread.
+The noise figure converts the best row's ``SUM`` to fine units: ``NOISE = floor(SUM x 10,039,655 x 2^x)``, limited to 2^40 - 1, with ``x = 2 T + POWER_SHIFT - 62`` and ``T = popcount(SCALE_SIGNAL) + popcount(SCALE_CODE) + PROD_SHIFT + popcount(SCALE_INVERSE)``. The constant is 2^40 divided by the mean energy of a resampled GPS C/A code, 109,516.9 (the sum of squares of the code frame, averaged over PRN 1 to 32, which range from 107,804 to 111,416). With noise alone, a coarse cell then has the mean ``M x 2,048^2 x E x N / (2^(2T) 2^POWER_SHIFT)`` per block energy ``N`` of the mixed samples and code energy ``E``, and a fine cell ``M x 16,368 x N``, so the two figures agree to within the code energy spread.
 
-The job is a hit when ``fine peak x 256 >= FINE_THRESHOLD x NOISE``, and otherwise a miss.
+The job is a hit when ``fine peak x 256 >= FINE_THRESHOLD x NOISE``, and otherwise a miss. With noise alone the fine peak is the refined maximum of the 43,008 coarse cells, so the reset value of ``FINE_THRESHOLD`` (0x0613, a ratio of 6.07) is the 98th percentile of that peak over the noise figure, measured on the reference model with M = 4 over 400 noise-only snapshots (seeds 90,000 to 90,399, which no target measurement uses).
 
 Result records
 --------------
@@ -589,3 +589,5 @@ Power
 -----
 
 A unit is clocked only while it has work. With no job queued or running and no capture running, every gated unit sees no enabled clock edge. During a job, each unit's clock enable is high in at most 105% of the cycles in which it holds valid data. The SRAMs sleep between jobs: a snapshot bank sleeps unless the capture is filling it or a job queued or in flight has M above its index, the code RAM sleeps unless a job reads it or an APB access needs it, and the transform, spectrum and row-buffer RAMs sleep unless a job is queued or running. ``POWER_FORCE`` keeps enables and RAMs on for debug.
+
+A reset must reach every gated unit, so each domain's reset forces that domain's clock enables on. The two halves of the capture are also clocked while either domain's reset is active, because each holds its half of the crossing in reset for the other domain.

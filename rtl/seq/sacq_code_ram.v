@@ -1,0 +1,125 @@
+module sacq_code_ram #(
+    parameter CODE_SLOTS = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire sleep,
+    output wire awake,
+
+    input  wire        s_rs_valid,
+    output wire        s_rs_ready,
+    input  wire [ 5:0] s_rs_slot,
+    input  wire [ 4:0] s_rs_word,
+    output wire        s_rs_rvalid,
+    output wire [31:0] s_rs_rdata,
+
+    input  wire        s_fin_valid,
+    output wire        s_fin_ready,
+    input  wire [ 5:0] s_fin_slot,
+    input  wire [ 4:0] s_fin_word,
+    output wire        s_fin_rvalid,
+    output wire [31:0] s_fin_rdata,
+
+    input  wire        s_apb_valid,
+    output wire        s_apb_ready,
+    input  wire        s_apb_write,
+    input  wire [ 5:0] s_apb_slot,
+    input  wire [ 4:0] s_apb_word,
+    input  wire [31:0] s_apb_wdata,
+    output wire        s_apb_rvalid,
+    output wire [31:0] s_apb_rdata
+);
+
+  `include "sacq_defs.vh"
+
+  localparam integer SLOT_W = $clog2(CODE_SLOTS);
+  localparam integer WORD_SEL_W = 5;
+  localparam integer ADDR_W = SLOT_W + WORD_SEL_W;
+  localparam integer DEPTH = CODE_SLOTS * CODE_WORDS_PER_SLOT;
+
+  // the slot fields are six bits in both builds, the small build uses five
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] unused_slots = {s_rs_slot[5], s_fin_slot[5], s_apb_slot[5], 3'b000};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // resampler first, then fine bank, then software
+  wire rs_grant = s_rs_valid && awake;
+  wire fin_grant = s_fin_valid && awake && !rs_grant;
+  wire apb_grant = s_apb_valid && awake && !rs_grant && !s_fin_valid;
+
+  assign s_rs_ready  = rs_grant;
+  assign s_fin_ready = fin_grant;
+  assign s_apb_ready = apb_grant;
+
+  // access registers
+  reg                    ce_reg;
+  reg                    we_reg;
+  reg  [     ADDR_W-1:0] addr_reg;
+  reg  [CODE_WORD_W-1:0] wdata_reg;
+  wire [CODE_WORD_W-1:0] rdata;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ce_reg    <= 1'b0;
+      we_reg    <= 1'b0;
+      addr_reg  <= {ADDR_W{1'b0}};
+      wdata_reg <= {CODE_WORD_W{1'b0}};
+    end else begin
+      ce_reg <= rs_grant || fin_grant || apb_grant;
+      we_reg <= apb_grant && s_apb_write;
+      if (rs_grant) begin
+        addr_reg <= {s_rs_slot[SLOT_W-1:0], s_rs_word};
+      end else if (fin_grant) begin
+        addr_reg <= {s_fin_slot[SLOT_W-1:0], s_fin_word};
+      end else if (apb_grant) begin
+        addr_reg <= {s_apb_slot[SLOT_W-1:0], s_apb_word};
+      end
+      if (apb_grant && s_apb_write) begin
+        wdata_reg <= s_apb_wdata;
+      end
+    end
+  end
+
+  // the access registers hold random values until the first reset edge
+  sacq_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_WORD_W)
+  ) ram (
+      .clk  (clk),
+      .ce   (ce_reg && rst_n),
+      .we   (we_reg),
+      .addr (addr_reg),
+      .wdata(wdata_reg & {CODE_WORD_W{we_reg}}),
+      .rdata(rdata),
+      .sleep(sleep),
+      .awake(awake)
+  );
+
+  // read return, three cycles after the grant
+  localparam integer RETURN_STAGES = BANK_READ_LATENCY + 1;
+
+  reg [RETURN_STAGES-1:0] rs_pending_reg;
+  reg [RETURN_STAGES-1:0] fin_pending_reg;
+  reg [RETURN_STAGES-1:0] apb_pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_pending_reg  <= {RETURN_STAGES{1'b0}};
+      fin_pending_reg <= {RETURN_STAGES{1'b0}};
+      apb_pending_reg <= {RETURN_STAGES{1'b0}};
+    end else begin
+      rs_pending_reg  <= {rs_pending_reg[RETURN_STAGES-2:0], rs_grant};
+      fin_pending_reg <= {fin_pending_reg[RETURN_STAGES-2:0], fin_grant};
+      apb_pending_reg <= {apb_pending_reg[RETURN_STAGES-2:0], apb_grant && !s_apb_write};
+    end
+  end
+
+  assign s_rs_rvalid  = rs_pending_reg[RETURN_STAGES-1];
+  assign s_fin_rvalid = fin_pending_reg[RETURN_STAGES-1];
+  assign s_apb_rvalid = apb_pending_reg[RETURN_STAGES-1];
+  assign s_rs_rdata   = rdata & {CODE_WORD_W{s_rs_rvalid}};
+  assign s_fin_rdata  = rdata & {CODE_WORD_W{s_fin_rvalid}};
+  assign s_apb_rdata  = rdata & {CODE_WORD_W{s_apb_rvalid}};
+
+endmodule
