@@ -1,0 +1,177 @@
+module sacq_serial_multiplier #(
+    parameter A_W = 28,
+    parameter B_W = 39
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               clear,
+    input  wire               start,
+    input  wire [    A_W-1:0] a,
+    input  wire [    B_W-1:0] b,
+    output wire               busy,
+    output wire               done,
+    output wire [A_W+B_W-1:0] product
+);
+
+  // One 16 x 16 digit product per cycle, summed column by column so the
+  // accumulator stays near 36 bits instead of the full product width.
+  localparam integer DIGIT_W = 16;
+  localparam integer A_DIGITS = (A_W + DIGIT_W - 1) / DIGIT_W;
+  localparam integer B_DIGITS = (B_W + DIGIT_W - 1) / DIGIT_W;
+  localparam integer COLUMNS = A_DIGITS + B_DIGITS - 1;
+  localparam integer WIDE_A_W = A_DIGITS * DIGIT_W;
+  localparam integer WIDE_B_W = B_DIGITS * DIGIT_W;
+  localparam integer WIDE_P_W = (A_DIGITS + B_DIGITS) * DIGIT_W;
+  localparam integer INDEX_W = 3;
+  localparam integer COLUMN_W = 2 * DIGIT_W + 4;
+  localparam integer A_LAST_INDEX = A_DIGITS - 1;
+  localparam integer B_LAST_INDEX = B_DIGITS - 1;
+  localparam integer COLUMN_LAST_INDEX = COLUMNS - 1;
+  localparam [INDEX_W-1:0] A_LAST = A_LAST_INDEX[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] B_LAST = B_LAST_INDEX[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] COLUMN_LAST = COLUMN_LAST_INDEX[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] COLUMN_TOP = COLUMNS[INDEX_W-1:0];
+
+  // operands
+  reg [WIDE_A_W-1:0] a_reg;
+  reg [WIDE_B_W-1:0] b_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      a_reg <= {{(WIDE_A_W - A_W) {1'b0}}, a};
+      b_reg <= {{(WIDE_B_W - B_W) {1'b0}}, b};
+    end
+  end
+
+  // digit walk
+  reg                issue_reg;
+  reg  [INDEX_W-1:0] column_reg;
+  reg  [INDEX_W-1:0] index_reg;
+  wire [INDEX_W-1:0] column_step = column_reg + 1'b1;
+  wire [INDEX_W-1:0] low_index;
+  wire [INDEX_W-1:0] high_index;
+  wire [INDEX_W-1:0] low_index_step;
+  wire [INDEX_W-1:0] b_index = column_reg - index_reg;
+  wire               column_first = (index_reg == low_index);
+  wire               column_last = (index_reg == high_index);
+  wire               walk_end = column_last && (column_reg == COLUMN_LAST);
+
+  assign low_index = (column_reg >= B_LAST) ? column_reg - B_LAST : {INDEX_W{1'b0}};
+  assign high_index = (column_reg < A_LAST) ? column_reg : A_LAST;
+  assign low_index_step = (column_step >= B_LAST) ? column_step - B_LAST : {INDEX_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      issue_reg  <= 1'b0;
+      column_reg <= {INDEX_W{1'b0}};
+      index_reg  <= {INDEX_W{1'b0}};
+    end else if (start) begin
+      issue_reg  <= 1'b1;
+      column_reg <= {INDEX_W{1'b0}};
+      index_reg  <= {INDEX_W{1'b0}};
+    end else if (issue_reg) begin
+      if (column_last) begin
+        column_reg <= column_step;
+        index_reg  <= low_index_step;
+        if (walk_end) begin
+          issue_reg <= 1'b0;
+        end
+      end else begin
+        index_reg <= index_reg + 1'b1;
+      end
+    end
+  end
+
+  // digit select
+  reg               select_valid_reg;
+  reg               select_first_reg;
+  reg               select_last_reg;
+  reg               select_end_reg;
+  reg [INDEX_W-1:0] select_column_reg;
+  reg [DIGIT_W-1:0] select_a_reg;
+  reg [DIGIT_W-1:0] select_b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      select_valid_reg <= 1'b0;
+    end else begin
+      select_valid_reg <= issue_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_reg) begin
+      select_first_reg  <= column_first;
+      select_last_reg   <= column_last;
+      select_end_reg    <= walk_end;
+      select_column_reg <= column_reg;
+      select_a_reg      <= a_reg[index_reg*DIGIT_W+:DIGIT_W];
+      select_b_reg      <= b_reg[b_index*DIGIT_W+:DIGIT_W];
+    end
+  end
+
+  // digit product
+  reg                 partial_valid_reg;
+  reg                 partial_first_reg;
+  reg                 partial_last_reg;
+  reg                 partial_end_reg;
+  reg [  INDEX_W-1:0] partial_column_reg;
+  reg [2*DIGIT_W-1:0] partial_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      partial_valid_reg <= 1'b0;
+    end else begin
+      partial_valid_reg <= select_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (select_valid_reg) begin
+      partial_first_reg  <= select_first_reg;
+      partial_last_reg   <= select_last_reg;
+      partial_end_reg    <= select_end_reg;
+      partial_column_reg <= select_column_reg;
+      partial_reg        <= select_a_reg * select_b_reg;
+    end
+  end
+
+  // column sums
+  reg [COLUMN_W-1:0] column_sum_reg;
+  reg [COLUMN_W-1:0] carry_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WIDE_P_W-1:0] product_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg done_reg;
+  wire [COLUMN_W-1:0] column_base = partial_first_reg ? carry_reg : column_sum_reg;
+  wire [COLUMN_W-1:0] column_sum_next = column_base + {{(COLUMN_W - 2 * DIGIT_W) {1'b0}}, partial_reg};
+  wire [COLUMN_W-1:0] carry_next = {{DIGIT_W{1'b0}}, column_sum_next[COLUMN_W-1:DIGIT_W]};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      done_reg <= 1'b0;
+    end else begin
+      done_reg <= partial_valid_reg && partial_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      carry_reg <= {COLUMN_W{1'b0}};
+    end else if (partial_valid_reg) begin
+      column_sum_reg <= column_sum_next;
+      if (partial_last_reg) begin
+        carry_reg <= carry_next;
+        product_reg[partial_column_reg*DIGIT_W+:DIGIT_W] <= column_sum_next[DIGIT_W-1:0];
+      end
+      if (partial_end_reg) begin
+        product_reg[COLUMN_TOP*DIGIT_W+:DIGIT_W] <= carry_next[DIGIT_W-1:0];
+      end
+    end
+  end
+
+  assign busy    = issue_reg | select_valid_reg | partial_valid_reg;
+  assign done    = done_reg;
+  assign product = product_reg[A_W+B_W-1:0];
+
+endmodule
