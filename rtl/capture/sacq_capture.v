@@ -8,6 +8,9 @@ module sacq_capture #(
     input  wire             fe_rst_n,
     input  wire             fe_arst_n,
     input  wire [      1:0] fe_sample,
+    input  wire             test_en,
+    input  wire             force_core,
+    input  wire             force_fe,
     input  wire             cap_start,
     input  wire [      4:0] cap_len,
     input  wire             cap_stop,
@@ -23,20 +26,33 @@ module sacq_capture #(
     input  wire             m_wr_ready,
     output wire [      3:0] m_wr_bank,
     output wire [      7:0] m_wr_addr,
-    output wire [    127:0] m_wr_data,
-    output wire             core_busy,
-    output wire [      5:0] cap_fifo_level,
-    output wire             fe_hold,
-    output wire             core_hold
+    output wire [    127:0] m_wr_data
 );
 
   `include "sacq_defs.vh"
 
+  // A burst stops at a bank word boundary, so a wake level of 24 gives at
+  // least 21 words per burst. The fifo holds 32 words: 24, one more that can
+  // arrive through the synchronizer before the burst starts, and seven
+  // (about 2,400 cycles) for bank write stalls such as a bank waking up.
   localparam FIFO_ADDR_W = 5;
+  localparam WAKE_LEVEL = 24;
 
   wire        core_reset_fe_n;
   wire        fe_reset_core_n;
+  wire        fe_hold;
+  wire        core_enable;
+  wire        fe_enable;
+
+  // valid levels, read by the testbench's power measurement
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        core_valid;
+  wire        fe_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire        core_hold;
   wire        fe_hold_seen;
+  wire [ 5:0] cap_fifo_level;
   wire        fe_crossing_rst_n;
   wire        core_crossing_rst_n;
   wire        cap_req;
@@ -50,6 +66,9 @@ module sacq_capture #(
   wire        core_word_valid;
   wire        core_word_ready;
   wire [31:0] core_word;
+  wire        fe_gclk;
+  wire        core_gclk;
+  wire        force_fe_seen;
 
   // each reset into the other clock
   sacq_reset_sync #(
@@ -90,11 +109,42 @@ module sacq_capture #(
   assign core_hold = !(rst_n && fe_reset_core_n) || fe_hold_seen;
   assign core_crossing_rst_n = !core_hold;
 
+  // debug force of the front-end gate
+  sacq_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_force_fe_sync (
+      .clk  (fe_clk),
+      .rst_n(fe_crossing_rst_n),
+      .d    (force_fe),
+      .q    (force_fe_seen)
+  );
+
+  // clock gates
+  // Each enable is held high while its half of the crossing is held, so
+  // that the gated pointers and registers take their synchronous reset.
+  sacq_clock_gate u_fe_gate (
+      .CK (fe_clk),
+      .E  (fe_enable),
+      .SE (test_en),
+      .GCK(fe_gclk)
+  );
+
+  sacq_clock_gate u_core_gate (
+      .CK (clk),
+      .E  (core_enable),
+      .SE (test_en),
+      .GCK(core_gclk)
+  );
+
   // front-end half
   sacq_capture_fe u_fe (
       .fe_clk        (fe_clk),
+      .fe_gclk       (fe_gclk),
       .fe_rst_n      (fe_rst_n),
       .crossing_rst_n(fe_crossing_rst_n),
+      .force_enable  (force_fe_seen),
       .fe_sample     (fe_sample),
       .cap_req       (cap_req),
       .cap_len       (req_len),
@@ -103,7 +153,9 @@ module sacq_capture #(
       .start_count   (fe_start_count),
       .m_valid       (fe_word_valid),
       .m_ready       (fe_word_ready),
-      .m_data        (fe_word)
+      .m_data        (fe_word),
+      .fe_enable     (fe_enable),
+      .fe_valid      (fe_valid)
   );
 
   // crossing fifo
@@ -111,12 +163,13 @@ module sacq_capture #(
       .WIDTH (FIFO_WORD_W),
       .ADDR_W(FIFO_ADDR_W)
   ) u_fifo (
-      .wr_clk  (fe_clk),
+      .wr_clk  (fe_gclk),
       .wr_rst_n(fe_crossing_rst_n),
       .s_valid (fe_word_valid),
       .s_ready (fe_word_ready),
       .s_data  (fe_word),
       .rd_clk  (clk),
+      .rd_gclk (core_gclk),
       .rd_rst_n(core_crossing_rst_n),
       .m_valid (core_word_valid),
       .m_ready (core_word_ready),
@@ -126,11 +179,15 @@ module sacq_capture #(
 
   // core half
   sacq_capture_core #(
-      .BANKS(BANKS)
+      .BANKS     (BANKS),
+      .LEVEL_W   (FIFO_ADDR_W + 1),
+      .WAKE_LEVEL(WAKE_LEVEL)
   ) u_core (
       .clk            (clk),
+      .gclk           (core_gclk),
       .rst_n          (rst_n),
       .crossing_rst_n (core_crossing_rst_n),
+      .force_enable   (force_core),
       .cap_start      (cap_start),
       .cap_len        (cap_len),
       .cap_stop       (cap_stop),
@@ -150,12 +207,14 @@ module sacq_capture #(
       .s_valid        (core_word_valid),
       .s_ready        (core_word_ready),
       .s_data         (core_word),
+      .s_level        (cap_fifo_level),
       .m_wr_valid     (m_wr_valid),
       .m_wr_ready     (m_wr_ready),
       .m_wr_bank      (m_wr_bank),
       .m_wr_addr      (m_wr_addr),
       .m_wr_data      (m_wr_data),
-      .core_busy      (core_busy)
+      .core_enable    (core_enable),
+      .core_valid     (core_valid)
   );
 
 endmodule

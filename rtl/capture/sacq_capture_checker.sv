@@ -1,5 +1,6 @@
 module sacq_capture_checker #(
-    parameter BANKS = 4
+    parameter BANKS = 4,
+    parameter MIN_BURST_WORDS = 20
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -28,7 +29,17 @@ module sacq_capture_checker #(
     input wire             req_seen,
     input wire             fe_overflow,
     input wire [     63:0] fe_start_count,
-    input wire             fe_word_valid
+    input wire             fe_word_valid,
+    input wire             core_enable,
+    input wire             fe_enable,
+    input wire             force_core,
+    input wire             force_fe,
+    input wire             fifo_read,
+    input wire             assembling,
+    input wire             burst,
+    input wire             received_all,
+    input wire             take_sample,
+    input wire             word_pending
 );
 
   localparam [7:0] LAST_ADDR = 8'd255;
@@ -51,6 +62,17 @@ module sacq_capture_checker #(
   wire fe_off = fe_hold || fe_hold_past !== 1'b0;
   wire core_off = core_hold || core_hold_past !== 1'b0;
   wire reset_off = !rst_n || rst_n_past !== 1'b1;
+
+  // words read in the current burst
+  int  burst_words;
+
+  always @(posedge clk) begin
+    if (!burst) begin
+      burst_words <= 0;
+    end else if (fifo_read) begin
+      burst_words <= burst_words + 1;
+    end
+  end
 
   logic [BANKS-1:0] len_mask;
   always_comb begin
@@ -173,6 +195,29 @@ module sacq_capture_checker #(
       cap_count_valid && $past(cap_count_valid) |-> $stable(cap_start_count))
   else $error("start count changed while valid");
 
+  // clock gating
+  a_core_work_clocked :
+  assert property (@(posedge clk) fifo_read || assembling || m_wr_valid || core_hold |-> core_enable)
+  else $error("core datapath has work while its clock is stopped");
+
+  a_fe_work_clocked :
+  assert property (@(posedge fe_clk) take_sample || word_pending || fe_hold |-> fe_enable)
+  else $error("front-end datapath has work while its clock is stopped");
+
+  a_core_idle_stopped :
+  assert property (@(posedge clk) disable iff (reset_off) cap_idle && !force_core |-> !core_enable)
+  else $error("core datapath clocked while the capture is idle");
+
+  a_fe_idle_stopped :
+  assert property (@(posedge fe_clk) disable iff (fe_off)
+      !cap_ack && !req_seen && !word_pending && !force_fe |-> !fe_enable)
+  else $error("front-end datapath clocked while idle");
+
+  a_burst_size :
+  assert property (@(posedge clk) disable iff (core_off)
+      $fell(burst) && cap_running && !received_all |-> burst_words >= MIN_BURST_WORDS)
+  else $error("burst of %0d words, below %0d", $sampled(burst_words), MIN_BURST_WORDS);
+
   // verilog_format: on
 
 endmodule
@@ -207,5 +252,15 @@ bind sacq_capture sacq_capture_checker #(
     .req_seen       (u_fe.req_seen),
     .fe_overflow    (fe_overflow),
     .fe_start_count (fe_start_count),
-    .fe_word_valid  (fe_word_valid)
+    .fe_word_valid  (fe_word_valid),
+    .core_enable    (core_enable),
+    .fe_enable      (fe_enable),
+    .force_core     (force_core),
+    .force_fe       (force_fe_seen),
+    .fifo_read      (core_word_valid && core_word_ready),
+    .assembling     (u_core.assembling),
+    .burst          (u_core.burst_reg),
+    .received_all   (u_core.received_all_reg),
+    .take_sample    (u_fe.take_sample),
+    .word_pending   (u_fe.word_valid_reg)
 );

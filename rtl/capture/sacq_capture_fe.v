@@ -1,7 +1,9 @@
 module sacq_capture_fe (
     input  wire        fe_clk,
+    input  wire        fe_gclk,
     input  wire        fe_rst_n,
     input  wire        crossing_rst_n,
+    input  wire        force_enable,
     input  wire [ 1:0] fe_sample,
     input  wire        cap_req,
     input  wire [ 4:0] cap_len,
@@ -10,7 +12,9 @@ module sacq_capture_fe (
     output wire [63:0] start_count,
     output wire        m_valid,
     input  wire        m_ready,
-    output wire [31:0] m_data
+    output wire [31:0] m_data,
+    output wire        fe_enable,
+    output wire        fe_valid
 );
 
   `include "sacq_defs.vh"
@@ -29,6 +33,7 @@ module sacq_capture_fe (
   localparam [1:0] STATE_CAPTURE = 2'd1;
   localparam [1:0] STATE_WAIT = 2'd2;
 
+  // always-on control on fe_clk
   reg  [       COUNT_W-1:0] sample_count_reg;
   reg  [               1:0] state_reg;
   reg  [               1:0] state_next;
@@ -38,11 +43,13 @@ module sacq_capture_fe (
   reg  [SAMPLE_INDEX_W-1:0] sample_index_reg;
   reg  [  WORD_INDEX_W-1:0] word_index_reg;
   reg  [         LEN_W-1:0] ms_index_reg;
+  reg  [       COUNT_W-1:0] start_count_reg;
+  wire                      req_seen;
+
+  // packing datapath on fe_gclk
   reg  [        PACK_W-1:0] shift_reg;
   reg  [   FIFO_WORD_W-1:0] word_reg;
   reg                       word_valid_reg;
-  reg  [       COUNT_W-1:0] start_count_reg;
-  wire                      req_seen;
 
   // sample counter
   always @(posedge fe_clk) begin
@@ -139,20 +146,26 @@ module sacq_capture_fe (
     end
   end
 
+  // clock enable of the packing datapath
+  // word_valid_reg must see an edge after every word, including the one
+  // cut off by an abort, or it would push a stale word at the next start.
+  assign fe_enable = !crossing_rst_n || force_enable || take_sample || word_valid_reg;
+  assign fe_valid  = (state_reg == STATE_CAPTURE) || word_valid_reg;
+
   // packing, first sample in the low bits
-  always @(posedge fe_clk) begin
+  always @(posedge fe_gclk) begin
     if (take_sample) begin
       shift_reg <= {fe_sample, shift_reg[PACK_W-1:SAMPLE_W]};
     end
   end
 
-  always @(posedge fe_clk) begin
+  always @(posedge fe_gclk) begin
     if (word_end) begin
       word_reg <= {fe_sample, shift_reg};
     end
   end
 
-  always @(posedge fe_clk) begin
+  always @(posedge fe_gclk) begin
     if (!crossing_rst_n) begin
       word_valid_reg <= 1'b0;
     end else begin

@@ -8,6 +8,7 @@ module sacq_async_fifo #(
     output wire             s_ready,
     input  wire [WIDTH-1:0] s_data,
     input  wire             rd_clk,
+    input  wire             rd_gclk,
     input  wire             rd_rst_n,
     output wire             m_valid,
     input  wire             m_ready,
@@ -24,8 +25,6 @@ module sacq_async_fifo #(
   wire [PTR_W-1:0] rd_gray_sync;
   reg  [PTR_W-1:0] rd_bin_reg;
   reg  [PTR_W-1:0] rd_gray_reg;
-  reg              rd_empty_reg;
-  reg  [PTR_W-1:0] rd_level_reg;
   wire [PTR_W-1:0] wr_gray_sync;
   wire [PTR_W-1:0] wr_bin_sync;
 
@@ -68,11 +67,8 @@ module sacq_async_fifo #(
       .q    (rd_gray_sync)
   );
 
-  // read side
-  wire             pop = m_ready & ~rd_empty_reg;
-  wire [PTR_W-1:0] rd_bin_next = rd_bin_reg + {{(PTR_W - 1) {1'b0}}, pop};
-  wire [PTR_W-1:0] rd_gray_next = rd_bin_next ^ (rd_bin_next >> 1);
-
+  // write pointer into the read clock, free running so that the level is
+  // current while the read pointer's clock is stopped
   sacq_sync #(
       .WIDTH (PTR_W),
       .STAGES(2)
@@ -91,22 +87,27 @@ module sacq_async_fifo #(
     end
   endgenerate
 
-  always @(posedge rd_clk) begin
+  // read side
+  // The read pointer runs on rd_gclk, so m_ready may be high only in cycles
+  // where rd_gclk has an edge. Empty and level are taken from the two
+  // pointers without a register, which keeps them right in the first cycle
+  // after the gated clock starts again.
+  wire             pop = m_ready & m_valid;
+  wire [PTR_W-1:0] rd_bin_next = rd_bin_reg + {{(PTR_W - 1) {1'b0}}, pop};
+  wire [PTR_W-1:0] rd_gray_next = rd_bin_next ^ (rd_bin_next >> 1);
+
+  always @(posedge rd_gclk) begin
     if (!rd_rst_n) begin
-      rd_bin_reg   <= {PTR_W{1'b0}};
-      rd_gray_reg  <= {PTR_W{1'b0}};
-      rd_empty_reg <= 1'b1;
-      rd_level_reg <= {PTR_W{1'b0}};
+      rd_bin_reg  <= {PTR_W{1'b0}};
+      rd_gray_reg <= {PTR_W{1'b0}};
     end else begin
-      rd_bin_reg   <= rd_bin_next;
-      rd_gray_reg  <= rd_gray_next;
-      rd_empty_reg <= (rd_gray_next == wr_gray_sync);
-      rd_level_reg <= wr_bin_sync - rd_bin_next;
+      rd_bin_reg  <= rd_bin_next;
+      rd_gray_reg <= rd_gray_next;
     end
   end
 
-  assign m_valid  = ~rd_empty_reg;
+  assign m_valid  = (wr_gray_sync != rd_gray_reg);
   assign m_data   = mem[rd_bin_reg[ADDR_W-1:0]];
-  assign rd_level = rd_level_reg;
+  assign rd_level = wr_bin_sync - rd_bin_reg;
 
 endmodule

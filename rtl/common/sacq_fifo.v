@@ -51,7 +51,8 @@ module sacq_fifo #(
   end
 
   // storage, no reset
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // rounded up to a power of two, so no pointer value reads past the end
+  reg [WIDTH-1:0] mem[0:(1 << PTR_W)-1];
 
   always @(posedge clk) begin
     if (push) begin
