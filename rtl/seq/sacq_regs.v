@@ -83,6 +83,9 @@ module sacq_regs #(
     output wire [31:0] m_res_noise,
     output wire [63:0] m_res_start_count,
 
+    output wire             job_push,
+    output wire [      4:0] job_push_m,
+
     output wire [6:0] power_force,
     output wire [3:0] awake_force,
     output wire       code_access
@@ -571,6 +574,9 @@ module sacq_regs #(
   assign cfg_prod_shift = prod_shift_reg;
   assign cfg_power_shift = power_shift_reg;
   assign cfg_fine_threshold = fine_threshold_reg;
+
+  assign job_push = push_accept;
+  assign job_push_m = job_m_reg;
 
   assign power_force = power_force_reg;
   assign awake_force = awake_force_reg;

@@ -257,13 +257,22 @@ module sacq_row_collect (
 
   assign engine_idle = (state_reg == STATE_IDLE);
 
+  // constant indexes, because the second slot only exists with two lanes
   always @(posedge clk) begin
     if (engine_idle && (buffer_valid_reg != {LANES{1'b0}})) begin
-      candidate_entry_reg <= buffer_entry_reg[take_lane];
-      candidate_index_reg <= buffer_index_reg[take_lane];
-      candidate_peak_reg  <= buffer_peak_reg[take_lane];
-      candidate_lag_reg   <= buffer_lag_reg[take_lane];
-      candidate_sum_reg   <= buffer_sum_reg[take_lane];
+      if (take_lane) begin
+        candidate_entry_reg <= buffer_entry_reg[LANES-1];
+        candidate_index_reg <= buffer_index_reg[LANES-1];
+        candidate_peak_reg  <= buffer_peak_reg[LANES-1];
+        candidate_lag_reg   <= buffer_lag_reg[LANES-1];
+        candidate_sum_reg   <= buffer_sum_reg[LANES-1];
+      end else begin
+        candidate_entry_reg <= buffer_entry_reg[0];
+        candidate_index_reg <= buffer_index_reg[0];
+        candidate_peak_reg  <= buffer_peak_reg[0];
+        candidate_lag_reg   <= buffer_lag_reg[0];
+        candidate_sum_reg   <= buffer_sum_reg[0];
+      end
     end
   end
 

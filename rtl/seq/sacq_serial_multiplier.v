@@ -82,7 +82,26 @@ module sacq_serial_multiplier #(
     end
   end
 
-  // digit select
+  // digit select, by constant slices so no index reads past a word
+  reg [DIGIT_W-1:0] a_digit;
+  reg [DIGIT_W-1:0] b_digit;
+
+  integer digit;
+  always @(*) begin
+    a_digit = {DIGIT_W{1'b0}};
+    b_digit = {DIGIT_W{1'b0}};
+    for (digit = 0; digit < A_DIGITS; digit = digit + 1) begin
+      if (index_reg == digit[INDEX_W-1:0]) begin
+        a_digit = a_reg[digit*DIGIT_W+:DIGIT_W];
+      end
+    end
+    for (digit = 0; digit < B_DIGITS; digit = digit + 1) begin
+      if (b_index == digit[INDEX_W-1:0]) begin
+        b_digit = b_reg[digit*DIGIT_W+:DIGIT_W];
+      end
+    end
+  end
+
   reg               select_valid_reg;
   reg               select_first_reg;
   reg               select_last_reg;
@@ -105,8 +124,8 @@ module sacq_serial_multiplier #(
       select_last_reg   <= column_last;
       select_end_reg    <= walk_end;
       select_column_reg <= column_reg;
-      select_a_reg      <= a_reg[index_reg*DIGIT_W+:DIGIT_W];
-      select_b_reg      <= b_reg[b_index*DIGIT_W+:DIGIT_W];
+      select_a_reg      <= a_digit;
+      select_b_reg      <= b_digit;
     end
   end
 
