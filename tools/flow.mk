@@ -3,7 +3,8 @@ POPPY ?= poppy
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
-SIMULATORS += poppy
+# the four-state event simulator
+SIMULATORS += fourstate
 
 # log lines that fail a step
 GATESYN_LINT_FAILURE := ^(ERROR|Warning):
@@ -80,10 +81,10 @@ POPPY_SIM = $(POPPY) sim -f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP) --seed $(S
 	$(if $(DPI_SRCS),-sv_lib $(abspath $(DPI_LIB))) \
 	$(if $(filter 1,$(WAVES)),-vcd $(SIM_OUT)/waves.vcd) $(SIM_PLUSARGS)
 
-sim-build-poppy: sim-check $(if $(DPI_SRCS),$(DPI_LIB))
+sim-build-fourstate: sim-check $(if $(DPI_SRCS),$(DPI_LIB))
 	$(POPPY) sim --lint-only -f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP)
 
-sim-poppy: sim-check $(if $(DPI_SRCS),$(DPI_LIB))
+sim-fourstate: sim-check $(if $(DPI_SRCS),$(DPI_LIB))
 	$(call run_sim,$(POPPY_SIM))
 
 # tools
@@ -95,4 +96,4 @@ flow-tools-check:
 	@$(LAYPNR) -version
 	@$(EQCHECK) --version
 
-.PHONY: elab-one synth-one flow-tools-check sim-build-poppy sim-poppy
+.PHONY: elab-one synth-one flow-tools-check sim-build-fourstate sim-fourstate
