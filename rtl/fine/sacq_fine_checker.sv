@@ -1,0 +1,448 @@
+module sacq_fine_checker (
+    clk,
+    rst_n,
+    flush,
+    busy,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_slot,
+    s_cmd_m,
+    s_cmd_start,
+    s_cmd_doppler,
+    s_cmd_if_step,
+    m_res_valid,
+    m_res_ready,
+    m_res_peak,
+    m_res_tap,
+    m_res_row,
+    m_snap_valid,
+    m_snap_ready,
+    m_snap_bank,
+    m_snap_addr,
+    s_snap_rvalid,
+    m_code_valid,
+    m_code_ready,
+    m_code_slot,
+    m_code_word,
+    s_code_rvalid,
+    s_code_rdata,
+    load,
+    start,
+    doppler,
+    step,
+    chip,
+    phase_frac,
+    rate,
+    total_valid,
+    total_whole,
+    correlate_valid,
+    line,
+    i_pos,
+    q_pos,
+    dump,
+    acc_i,
+    acc_q,
+    sum_valid,
+    sum_base,
+    energy,
+    snap_push,
+    snap_fifo_ready,
+    snap_outstanding,
+    code_push,
+    code_fifo_ready,
+    code_outstanding
+);
+
+  `include "sacq_defs.vh"
+
+  localparam SLOT_W = 6;
+  localparam BANK_W = 4;
+  localparam WORD_INDEX_W = 5;
+  localparam FINE_ROW_W = 2;
+  localparam CHIP_W = CODE_PHASE_W - CODE_PHASE_FRAC_W;
+  localparam BIT_W = CHIP_W - WORD_INDEX_W;
+  localparam MIX_W = 4;
+  localparam CELLS = FINE_ROWS * FINE_TAPS;
+  localparam integer PREROLL = FINE_TAPS - 1;
+  localparam integer TOTAL_WHOLE_W = 12;
+  localparam integer SNAP_RETURN = BANK_READ_LATENCY + 1;
+  localparam integer FLUSH_CYCLES = 16;
+  localparam longint CODE_PERIOD = longint'(CODE_CHIPS) << CODE_PHASE_FRAC_W;
+  localparam longint ACC_LIMIT = longint'(1) << (FINE_ACC_W - 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire busy;
+  input wire s_cmd_valid;
+  input wire s_cmd_ready;
+  input wire [SLOT_W-1:0] s_cmd_slot;
+  input wire [M_W-1:0] s_cmd_m;
+  input wire [CODE_PHASE_SAMPLE_W-1:0] s_cmd_start;
+  input wire [DOPPLER_W-1:0] s_cmd_doppler;
+  input wire [NCO_W-1:0] s_cmd_if_step;
+  input wire m_res_valid;
+  input wire m_res_ready;
+  input wire [FINE_SUM_W-1:0] m_res_peak;
+  input wire [FINE_TAP_W-1:0] m_res_tap;
+  input wire [FINE_ROW_W-1:0] m_res_row;
+  input wire m_snap_valid;
+  input wire m_snap_ready;
+  input wire [BANK_W-1:0] m_snap_bank;
+  input wire [BANK_ADDR_W-1:0] m_snap_addr;
+  input wire s_snap_rvalid;
+  input wire m_code_valid;
+  input wire m_code_ready;
+  input wire [SLOT_W-1:0] m_code_slot;
+  input wire [WORD_INDEX_W-1:0] m_code_word;
+  input wire s_code_rvalid;
+  input wire [CODE_WORD_W-1:0] s_code_rdata;
+  input wire load;
+  input wire [CODE_PHASE_SAMPLE_W-1:0] start;
+  input wire [DOPPLER_W-1:0] doppler;
+  input wire step;
+  input wire [CHIP_W-1:0] chip;
+  input wire [CODE_PHASE_FRAC_W-1:0] phase_frac;
+  input wire [NCO_W-1:0] rate;
+  input wire total_valid;
+  input wire [TOTAL_WHOLE_W-1:0] total_whole;
+  input wire correlate_valid;
+  input wire [FINE_TAPS-1:0] line;
+  input wire [FINE_ROWS*MIX_W-1:0] i_pos;
+  input wire [FINE_ROWS*MIX_W-1:0] q_pos;
+  input wire dump;
+  input wire [CELLS*FINE_ACC_W-1:0] acc_i;
+  input wire [CELLS*FINE_ACC_W-1:0] acc_q;
+  input wire sum_valid;
+  input wire [FINE_SUM_W-1:0] sum_base;
+  input wire [FINE_POWER_W-1:0] energy;
+  input wire snap_push;
+  input wire snap_fifo_ready;
+  input wire [2:0] snap_outstanding;
+  input wire code_push;
+  input wire code_fifo_ready;
+  input wire [2:0] code_outstanding;
+
+  // command
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cmd_valid && !s_cmd_ready |=> s_cmd_valid &&
+      $stable(
+      {s_cmd_slot, s_cmd_m, s_cmd_start, s_cmd_doppler, s_cmd_if_step}
+  ))
+  else $error("fine command dropped or changed while waiting");
+
+  a_cmd_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cmd_valid && s_cmd_ready |-> s_cmd_m != 0 && s_cmd_m <= 16 && 32'(s_cmd_start) < SAMPLES_PER_MS)
+  else $error("fine command with M %0d, start %0d", s_cmd_m, s_cmd_start);
+
+  // result
+  a_res_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_res_valid && !m_res_ready |=> m_res_valid && $stable(
+      {m_res_peak, m_res_tap, m_res_row}
+  ))
+  else $error("fine result dropped or changed while waiting");
+
+  a_res_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_res_valid |-> 32'(m_res_tap) < FINE_TAPS && 32'(m_res_row) < FINE_ROWS)
+  else $error("fine result cell row %0d tap %0d", m_res_row, m_res_tap);
+
+  // read ports
+  a_snap_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_snap_valid && !m_snap_ready |=> m_snap_valid && $stable(
+      {m_snap_bank, m_snap_addr}
+  ))
+  else $error("fine snapshot request dropped or changed while waiting");
+
+  a_code_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_code_valid && !m_code_ready |=> m_code_valid && $stable(
+      {m_code_slot, m_code_word}
+  ))
+  else $error("fine code request dropped or changed while waiting");
+
+  a_snap_return :
+  assert property (@(posedge clk) disable iff (!rst_n) s_snap_rvalid |-> $past(
+      m_snap_valid && m_snap_ready, SNAP_RETURN
+  ))
+  else $error("fine snapshot data without a request %0d cycles before", SNAP_RETURN);
+
+  a_snap_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_snap_rvalid |-> snap_outstanding != 0)
+  else $error("fine snapshot data with no read outstanding");
+
+  a_code_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_code_rvalid |-> code_outstanding != 0)
+  else $error("fine code data with no read outstanding");
+
+  a_snap_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_push |-> snap_fifo_ready)
+  else $error("fine snapshot word arrived at a full fifo");
+
+  a_code_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) code_push |-> code_fifo_ready)
+  else $error("fine code word arrived at a full fifo");
+
+  // code rate and phase, from the formula at every step
+  longint model_rate;
+  longint model_steps;
+  longint model_start;
+  logic   model_job;
+
+  function automatic longint phase_at(longint m, longint code_rate);
+    longint remainder;
+    remainder = (m * code_rate) % CODE_PERIOD;
+    if (remainder < 0) remainder += CODE_PERIOD;
+    return remainder;
+  endfunction
+
+  function automatic longint rate_of(logic [DOPPLER_W-1:0] dc);
+    longint product;
+    product = longint'($signed(dc)) * CODE_DOPPLER_K + 128;
+    return longint'(CODE_RATE_NOMINAL) + (product >>> 8);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      model_job <= 1'b0;
+    end else if (load) begin
+      model_job   <= 1'b1;
+      model_rate  <= rate_of(doppler);
+      model_start <= longint'(start);
+      model_steps <= 0;
+    end else if (step) begin
+      model_steps <= model_steps + 1;
+    end
+  end
+
+  longint step_phase;
+
+  always_comb begin
+    step_phase = phase_at(model_steps - longint'(PREROLL) - model_start, model_rate);
+  end
+
+  a_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_job && step |-> longint'(rate) == model_rate)
+  else $error("fine code rate %0d, expected %0d", rate, model_rate);
+
+  a_start_reduced :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      total_valid |-> 32'(total_whole) < 2 * CODE_CHIPS)
+  else $error("fine start phase needs more than one reduction (%0d chips)", total_whole);
+
+  a_code_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_job && step |-> {chip, phase_frac} == step_phase[CODE_PHASE_W-1:0])
+  else
+    $error(
+        "fine code phase at step %0d is %0d.%h, expected %0d.%h",
+        model_steps,
+        chip,
+        phase_frac,
+        step_phase >> CODE_PHASE_FRAC_W,
+        step_phase[CODE_PHASE_FRAC_W-1:0]
+    );
+
+  // code words as they were read, for the taps below
+  int unsigned                           word_queue [                      $];
+  logic        [        CODE_WORD_W-1:0] word_seen  [0:CODE_WORDS_PER_SLOT-1];
+  logic        [CODE_WORDS_PER_SLOT-1:0] word_known;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_queue.delete();
+      word_known <= '0;
+    end else begin
+      if (load) begin
+        word_known <= '0;
+      end
+      if (s_code_rvalid && word_queue.size() != 0) begin
+        word_seen[word_queue[0]]  <= s_code_rdata;
+        word_known[word_queue[0]] <= 1'b1;
+        void'(word_queue.pop_front());
+      end
+      if (m_code_valid && m_code_ready) begin
+        word_queue.push_back(32'(m_code_word));
+      end
+    end
+  end
+
+  // The window is centered: at sample n, tap 17 carries the chip of
+  // n - s0 - 17, that is of the commanded coarse cell s0 + 17. Taps 0 and
+  // 34 pin the ends of the delay line.
+  longint sample_index;
+
+  always @(posedge clk) begin
+    if (load) begin
+      sample_index <= 0;
+    end else if (correlate_valid) begin
+      sample_index <= sample_index + 1;
+    end
+  end
+
+  // chips of taps 0, 17 and 34 at the current sample
+  logic tap_first_ok;
+  logic tap_center_ok;
+  logic tap_last_ok;
+
+  always_comb begin
+    logic [CHIP_W-1:0] first_chip;
+    logic [CHIP_W-1:0] center_chip;
+    logic [CHIP_W-1:0] last_chip;
+    first_chip = CHIP_W'(phase_at(sample_index - model_start, model_rate) >> CODE_PHASE_FRAC_W);
+    center_chip = CHIP_W'(phase_at(sample_index - model_start - longint'(FINE_HALF_WINDOW),
+                                   model_rate) >> CODE_PHASE_FRAC_W);
+    last_chip = CHIP_W'(phase_at(sample_index - model_start - longint'(FINE_TAPS) + 1,
+                                 model_rate) >> CODE_PHASE_FRAC_W);
+    tap_first_ok = word_known[first_chip[CHIP_W-1:BIT_W]] &&
+        line[0] == word_seen[first_chip[CHIP_W-1:BIT_W]][first_chip[BIT_W-1:0]];
+    tap_center_ok = word_known[center_chip[CHIP_W-1:BIT_W]] &&
+        line[FINE_HALF_WINDOW] == word_seen[center_chip[CHIP_W-1:BIT_W]][center_chip[BIT_W-1:0]];
+    tap_last_ok = word_known[last_chip[CHIP_W-1:BIT_W]] &&
+        line[FINE_TAPS-1] == word_seen[last_chip[CHIP_W-1:BIT_W]][last_chip[BIT_W-1:0]];
+  end
+
+  a_window_centered :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_job && correlate_valid |-> tap_center_ok)
+  else
+    $error(
+        "fine tap 17 at sample %0d is not the chip of the coarse cell %0d",
+        sample_index,
+        model_start + longint'(FINE_HALF_WINDOW)
+    );
+
+  a_window_first_tap :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_job && correlate_valid |-> tap_first_ok)
+  else $error("fine tap 0 at sample %0d has the wrong chip", sample_index);
+
+  a_window_last_tap :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_job && correlate_valid |-> tap_last_ok)
+  else $error("fine tap 34 at sample %0d has the wrong chip", sample_index);
+
+  // accumulators, modelled without wrap and compared at every dump
+  longint model_i[CELLS];
+  longint model_q[CELLS];
+
+  always @(posedge clk) begin
+    for (int cell_index = 0; cell_index < CELLS; cell_index++) begin
+      longint base_i;
+      longint base_q;
+      longint chip_sign;
+      int row;
+      logic [FINE_TAP_W-1:0] tap;
+      row = cell_index / FINE_TAPS;
+      tap = FINE_TAP_W'(cell_index % FINE_TAPS);
+      base_i = (load || dump) ? 0 : model_i[cell_index];
+      base_q = (load || dump) ? 0 : model_q[cell_index];
+      chip_sign = line[tap] ? -1 : 1;
+      if (correlate_valid) begin
+        base_i += chip_sign * longint'($signed(i_pos[row*MIX_W+:MIX_W]));
+        base_q += chip_sign * longint'($signed(q_pos[row*MIX_W+:MIX_W]));
+      end
+      model_i[cell_index] <= base_i;
+      model_q[cell_index] <= base_q;
+    end
+  end
+
+  function automatic logic accumulators_match();
+    for (int cell_index = 0; cell_index < CELLS; cell_index++) begin
+      if (model_i[cell_index] >= ACC_LIMIT || model_i[cell_index] < -ACC_LIMIT ||
+          model_q[cell_index] >= ACC_LIMIT || model_q[cell_index] < -ACC_LIMIT) begin
+        return 1'b0;
+      end
+      if (longint'($signed(
+              acc_i[cell_index*FINE_ACC_W+:FINE_ACC_W]
+          )) != model_i[cell_index] || longint'($signed(
+              acc_q[cell_index*FINE_ACC_W+:FINE_ACC_W]
+          )) != model_q[cell_index]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic accumulators_ok;
+
+  always_comb begin
+    accumulators_ok = accumulators_match();
+  end
+
+  a_accumulators_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) model_job && dump |-> accumulators_ok)
+  else $error("fine accumulator wrapped or differs from its sum at a dump");
+
+  // sums
+  a_sum_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      sum_valid |-> (FINE_SUM_W + 1)'(sum_base) + (FINE_SUM_W + 1)'(energy) < (FINE_SUM_W + 1)'(1) << FINE_SUM_W)
+  else $error("fine sum wraps");
+
+  // flush
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> ##[1:FLUSH_CYCLES] !busy)
+  else $error("fine bank still busy %0d cycles after a flush", FLUSH_CYCLES);
+
+endmodule
+
+bind sacq_fine sacq_fine_checker u_fine_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .busy            (busy),
+    .s_cmd_valid     (s_cmd_valid),
+    .s_cmd_ready     (s_cmd_ready),
+    .s_cmd_slot      (s_cmd_slot),
+    .s_cmd_m         (s_cmd_m),
+    .s_cmd_start     (s_cmd_start),
+    .s_cmd_doppler   (s_cmd_doppler),
+    .s_cmd_if_step   (s_cmd_if_step),
+    .m_res_valid     (m_res_valid),
+    .m_res_ready     (m_res_ready),
+    .m_res_peak      (m_res_peak),
+    .m_res_tap       (m_res_tap),
+    .m_res_row       (m_res_row),
+    .m_snap_valid    (m_snap_valid),
+    .m_snap_ready    (m_snap_ready),
+    .m_snap_bank     (m_snap_bank),
+    .m_snap_addr     (m_snap_addr),
+    .s_snap_rvalid   (s_snap_rvalid),
+    .m_code_valid    (m_code_valid),
+    .m_code_ready    (m_code_ready),
+    .m_code_slot     (m_code_slot),
+    .m_code_word     (m_code_word),
+    .s_code_rvalid   (s_code_rvalid),
+    .s_code_rdata    (s_code_rdata),
+    .load            (load_reg),
+    .start           (start_reg),
+    .doppler         (doppler_reg),
+    .step            (step),
+    .chip            (u_code_nco.chip_reg),
+    .phase_frac      (u_code_nco.phase_frac_reg),
+    .rate            ({3'b000, u_code_nco.rate_reg}),
+    .total_valid     (u_code_nco.setup_reg[3]),
+    .total_whole     (u_code_nco.total_whole),
+    .correlate_valid (correlate_valid_reg),
+    .line            (correlate_line_reg),
+    .i_pos           (mix_i_pos),
+    .q_pos           (mix_q_pos),
+    .dump            (dump_reg),
+    .acc_i           (u_cells.acc_i),
+    .acc_q           (u_cells.acc_q),
+    .sum_valid       (u_max.energy_valid_reg),
+    .sum_base        (u_max.sum_base),
+    .energy          (u_max.energy_reg),
+    .snap_push       (u_samples.s_snap_rvalid & u_samples.active),
+    .snap_fifo_ready (u_samples.fifo_ready),
+    .snap_outstanding(u_samples.outstanding_reg),
+    .code_push       (u_code_nco.s_code_rvalid & u_code_nco.fetch),
+    .code_fifo_ready (u_code_nco.fifo_ready),
+    .code_outstanding(u_code_nco.outstanding_reg)
+);
