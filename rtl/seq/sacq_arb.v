@@ -5,7 +5,6 @@ module sacq_arb #(
     input wire rst_n,
 
     input  wire [BANKS-1:0] sleep,
-    output wire [BANKS-1:0] awake,
 
     input  wire         s_wr_valid,
     output wire         s_wr_ready,
@@ -32,6 +31,8 @@ module sacq_arb #(
 
   localparam integer BANK_SEL_W = 4;
   localparam integer BANK_SEL_N = 16;
+
+  wire [BANKS-1:0] awake;
 
   wire [BANK_SEL_N-1:0] awake_any;
 

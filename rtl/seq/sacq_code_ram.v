@@ -5,7 +5,6 @@ module sacq_code_ram #(
     input wire rst_n,
 
     input  wire sleep,
-    output wire awake,
 
     input  wire        s_rs_valid,
     output wire        s_rs_ready,
@@ -37,6 +36,8 @@ module sacq_code_ram #(
   localparam integer WORD_SEL_W = 5;
   localparam integer ADDR_W = SLOT_W + WORD_SEL_W;
   localparam integer DEPTH = CODE_SLOTS * CODE_WORDS_PER_SLOT;
+
+  wire awake;
 
   // the slot fields are six bits in both builds, the small build uses five
   /* verilator lint_off UNUSEDSIGNAL */
