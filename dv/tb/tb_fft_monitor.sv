@@ -1,0 +1,59 @@
+module tb_fft_monitor (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic m_valid,
+    input logic m_first,
+    input logic m_last,
+    input logic [10:0] m_index,
+    input logic [15:0] m_re,
+    input logic [15:0] m_im,
+    input logic [tb_pkg::TAG_W-1:0] m_tag,
+    input logic m_inverse,
+    input logic m_sat
+);
+
+  int lane;
+
+  initial begin
+    lane = tb_pkg::path_lane($sformatf("%m"));
+    $display("tb: %s monitor %m on lane %0d", "transform", lane);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) tb_pkg::fft_flush(lane);
+    else if (m_valid)
+      tb_pkg::fft_sample(lane, m_first, m_last, m_index, m_re, m_im, m_tag, m_inverse, m_sat,
+                         $time);
+    else tb_pkg::fft_idle(lane, $time);
+  end
+
+  // frame markers
+  a_first_index :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_first |-> m_index == 11'd0)
+  else tb_pkg::fail($sformatf("lane %0d m_first with m_index %0d", lane, m_index));
+
+  a_last_index :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_last |-> m_index == 11'd2047)
+  else tb_pkg::fail($sformatf("lane %0d m_last with m_index %0d", lane, m_index));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_valid))
+  else tb_pkg::fail($sformatf("lane %0d m_valid unknown", lane));
+
+endmodule
+
+bind sacq_fft tb_fft_monitor u_tb_fft_monitor (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .m_valid(m_valid),
+    .m_first(m_first),
+    .m_last(m_last),
+    .m_index(m_index),
+    .m_re(m_re),
+    .m_im(m_im),
+    .m_tag(m_tag),
+    .m_inverse(m_inverse),
+    .m_sat(m_sat)
+);
