@@ -59,7 +59,7 @@ Units
 Conventions
 -----------
 
-Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion.
+Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion. A unit with RAMs has a ``sleep`` input and an ``awake`` output, and must not be given work while ``awake`` is low. Descriptors (``m_tag``, ``m_inverse``, ``m_schedule``) are valid with every sample of a frame.
 
 Frame issue
 -----------
@@ -120,24 +120,20 @@ Capture (``sacq_capture``)
      - out/in
      - 1, 1, 4, 8, 128
      - Bank word writes to ``sacq_arb``
-   * - ``core_busy``, ``cap_fifo_level``
-     - out
-     - 1, 6
-     - For the power controller
-   * - ``fe_hold``, ``core_hold``
-     - out
+   * - ``test_en``, ``force_core``, ``force_fe``
+     - in
      - 1
-     - Each half of the crossing held in reset
+     - Clock gates forced open (test, and ``POWER_FORCE`` bits 0 and 1)
 
 Snapshot banks (``sacq_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three ports: ``s_wr_*`` from the capture (highest priority), ``s_crs_*`` for the resampler and ``s_fin_*`` for the fine bank (lowest). A read port has ``valid``, ``ready``, ``bank`` (4 bits), ``addr`` (8 bits) and returns ``rvalid`` with ``rdata`` (128 bits) exactly ``BANK_READ_LATENCY + 1`` cycles after the accepted request, in order. Requests to different banks in one cycle are all granted. ``sleep`` has one bit per bank, and a request to a sleeping or waking bank waits.
+Three ports: ``s_wr_*`` from the capture (highest priority), ``s_crs_*`` for the resampler and ``s_fin_*`` for the fine bank (lowest). A read port has ``valid``, ``ready``, ``bank`` (4 bits), ``addr`` (8 bits) and returns ``rvalid`` with ``rdata`` (128 bits) exactly ``BANK_READ_LATENCY + 1`` (3) cycles after the accepted request, in order. Requests to different banks in one cycle are all granted. Sample ``k`` of a bank word sits in bits ``[2k+1:2k]``, bit ``2k+1`` being the sign, and word 255 holds 48 samples with zeros above them. ``sleep`` has one bit per bank, and a request to a sleeping or waking bank waits.
 
 Code RAM (``sacq_code_ram``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two read ports, ``s_rs_*`` (resampler) and ``s_fin_*`` (fine bank), each with ``valid``, ``ready``, ``slot`` (6 bits) and ``word`` (5 bits), returning ``rvalid`` and ``rdata`` (32 bits) a fixed number of cycles later, in order. The APB port from ``sacq_regs`` has the lowest priority.
+Two read ports, ``s_rs_*`` (resampler) and ``s_fin_*`` (fine bank), each with ``valid``, ``ready``, ``slot`` (6 bits) and ``word`` (5 bits), returning ``rvalid`` and ``rdata`` (32 bits) 3 cycles after the grant, in order. The APB port from ``sacq_regs`` has the lowest priority.
 
 Resampler (``sacq_resampler``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -187,7 +183,7 @@ Within a pass the blocks come in order from 0, so the carrier phase runs on from
 Transform (``sacq_fft``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Input ``s_valid``, ``s_first``, ``s_re``, ``s_im``, ``s_tag``, ``s_inverse``, ``s_schedule`` (the last three with ``s_first``), and output ``m_valid``, ``m_first``, ``m_last``, ``m_index`` (arrival position ``p``), ``m_re``, ``m_im``, ``m_tag``, ``m_inverse``, ``m_sat`` (with ``m_last``: the frame saturated). The pipeline advances every cycle while it holds valid data, so gaps between frames are allowed and a frame leaves ``FFT_LATENCY`` cycles after it entered, at one sample per cycle. There is no back-pressure. ``flush`` and ``busy`` as in Conventions.
+Input ``s_valid``, ``s_first``, ``s_re``, ``s_im``, ``s_tag``, ``s_inverse``, ``s_schedule`` (the last three with ``s_first``), and output ``m_valid``, ``m_first``, ``m_last``, ``m_index`` (arrival position ``p``), ``m_re``, ``m_im``, ``m_tag``, ``m_inverse``, ``m_sat`` (with ``m_last``: the frame saturated). The pipeline advances every cycle while it holds valid data, so gaps between frames are allowed and a frame leaves ``FFT_LATENCY`` (2,085) cycles after it entered, at one sample per cycle. There is no back-pressure. ``flush`` and ``busy`` as in Conventions.
 
 Spectrum (``sacq_spectrum``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -197,12 +193,12 @@ Parameters ``BANKS`` and ``HAS_CODE`` (1 on lane 0). Inputs: the lane's transfor
 Detector (``sacq_detector``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Takes the lane's transform output (inverse frames only) and the power shift from the frame's descriptor. For every row it emits ``m_row_valid`` (one cycle, no ready) with ``m_row_index`` (``d + 10``), ``m_row_job``, ``m_row_peak`` (28), ``m_row_lag`` (11), ``m_row_second`` (28), ``m_row_second_lag`` (11), ``m_row_sum`` (39) and ``m_row_sat`` (a power of the row clipped).
+Takes the lane's transform output (inverse frames only) and the power shift from the frame's descriptor. For every row it emits ``m_row_valid`` (one cycle, no ready) with ``m_row_index`` (``d + 10``), ``m_row_job``, ``m_row_peak`` (28), ``m_row_lag`` (11), ``m_row_second`` (28), ``m_row_second_lag`` (11), ``m_row_sum`` (39) and ``m_row_sat`` (a power of the row clipped), 13 cycles after the row's last sample.
 
 Fine bank (``sacq_fine``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Command ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``). Read ports to ``sacq_arb`` and ``sacq_code_ram``.
+Command ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``). Read ports to ``sacq_arb`` and ``sacq_code_ram``. A job takes M x 16,368 + 159 cycles when its reads are granted at once. The input does not stall at the millisecond dumps, because the 105 accumulators are copied into a shadow chain and squared through one multiplier pair while the next millisecond accumulates.
 
 Registers and sequencer (``sacq_regs``, ``sacq_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -258,6 +254,15 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - Pulse, a capture-error record retired
 
 During an abort the sequencer pops every queued job and retires an aborted record for it after those of the jobs in flight. ``sacq_regs`` copies a record with ``KIND`` hit to the result port when ``PORT_ENABLE`` is set, and asserts ``m_rec_ready`` only when the FIFO has space and, with the port enabled, the port register is empty. The APB side of the code RAM is a request port (``valid``, ``ready``, ``write``, ``slot``, ``word``, ``wdata``) with a read response (``rvalid``, ``rdata``).
+
+Power (``sacq_power``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each gated unit (resampler, fine bank, and per lane the transform, spectrum unit and detector) is clocked through its own ``sacq_clock_gate``. The power controller runs on the free clock and computes each enable as the OR of the unit's ``busy``, its incoming work, ``flush``, the ``POWER_FORCE`` bit and the core reset, so a unit is clocked in the cycles in which it holds or takes valid data. Incoming work is, for the resampler, a command or a frame start, for a transform the valid sample at its input, for a spectrum unit a forward frame at its transform's output, an inverse frame start or a flag clear, for a detector an inverse frame at its transform's output, and for the fine bank a command. Forward frames are routed to the spectrum unit and inverse frames to the detector, so each is clocked only for its own frames.
+
+The capture gates its own halves. The front-end half clocks its packing and FIFO writes only while a capture is writing. The core half keeps the handshake, flags and the write-pointer synchronizer on the free clock and clocks the FIFO reads and bank writes in bursts, from a FIFO level of 24 words or when every remaining word of the capture is in the FIFO. Both halves are also clocked while either domain's reset holds the crossing.
+
+A RAM sleeps when none of its users needs it. The controller keeps a FIFO of the pushed jobs' M values and, per bank, a count of the jobs queued or in flight that need it. A snapshot bank is awake while the capture is filling it, a pending job needs it or a request waits for it. The code RAM is awake while a job is queued or running or an APB access needs it. The lane RAMs are awake while a job is queued or running, and spectrum banks above the largest pending M sleep. A job starts only when every lane reports ``awake``, because the transform takes its first frame without back-pressure.
 
 Memories
 --------
