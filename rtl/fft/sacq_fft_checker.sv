@@ -1,5 +1,5 @@
 module sacq_fft_checker #(
-    parameter LATENCY = 2085,
+    parameter LATENCY = 2090,
     parameter FRAME   = 2048,
     parameter TAG_W   = 19,
     parameter INDEX_W = 11,

@@ -94,7 +94,7 @@ module sacq_fft_twiddle #(
   wire negate_im = ~octant[2];
 
   // pipeline controls
-  localparam integer STAGES = 4;
+  localparam integer STAGES = 5;
 
   reg [STAGES-1:0] valid_reg;
   reg [STAGES-1:0] first_reg;
@@ -157,38 +157,80 @@ module sacq_fft_twiddle #(
     end
   end
 
-  // stage 3: products
-  wire signed [   DATA_W-1:0] a = $signed(sample2_reg[COMPLEX_W-1:DATA_W]);
-  wire signed [   DATA_W-1:0] b = $signed(sample2_reg[DATA_W-1:0]);
-  wire signed [TWIDDLE_W-1:0] c = $signed(twiddle_re_reg);
-  wire signed [TWIDDLE_W-1:0] d = $signed(twiddle_im_reg);
+  // stage 3: partial products, each twiddle split into a signed high part
+  // and an unsigned low part so that one multiply fits the cycle
+  localparam integer LOW_W = 9;
+  localparam integer HIGH_W = TWIDDLE_W - LOW_W;
+  localparam integer LOW_PRODUCT_W = DATA_W + LOW_W + 1;
+  localparam integer HIGH_PRODUCT_W = DATA_W + HIGH_W;
 
-  reg signed  [PRODUCT_W-1:0] ac_reg;
-  reg signed  [PRODUCT_W-1:0] bd_reg;
-  reg signed  [PRODUCT_W-1:0] ad_reg;
-  reg signed  [PRODUCT_W-1:0] bc_reg;
+  wire signed [DATA_W-1:0] a = $signed(sample2_reg[COMPLEX_W-1:DATA_W]);
+  wire signed [DATA_W-1:0] b = $signed(sample2_reg[DATA_W-1:0]);
+  wire signed [HIGH_W-1:0] c_high = $signed(twiddle_re_reg[TWIDDLE_W-1:LOW_W]);
+  wire signed [HIGH_W-1:0] d_high = $signed(twiddle_im_reg[TWIDDLE_W-1:LOW_W]);
+  wire signed [LOW_W:0] c_low = $signed({1'b0, twiddle_re_reg[LOW_W-1:0]});
+  wire signed [LOW_W:0] d_low = $signed({1'b0, twiddle_im_reg[LOW_W-1:0]});
+
+  reg signed [HIGH_PRODUCT_W-1:0] ac_high_reg;
+  reg signed [HIGH_PRODUCT_W-1:0] bd_high_reg;
+  reg signed [HIGH_PRODUCT_W-1:0] ad_high_reg;
+  reg signed [HIGH_PRODUCT_W-1:0] bc_high_reg;
+  reg signed [LOW_PRODUCT_W-1:0] ac_low_reg;
+  reg signed [LOW_PRODUCT_W-1:0] bd_low_reg;
+  reg signed [LOW_PRODUCT_W-1:0] ad_low_reg;
+  reg signed [LOW_PRODUCT_W-1:0] bc_low_reg;
 
   always @(posedge clk) begin
     if (valid_reg[1]) begin
-      ac_reg <= a * c;
-      bd_reg <= b * d;
-      ad_reg <= a * d;
-      bc_reg <= b * c;
+      ac_high_reg <= a * c_high;
+      bd_high_reg <= b * d_high;
+      ad_high_reg <= a * d_high;
+      bc_high_reg <= b * c_high;
+      ac_low_reg  <= a * c_low;
+      bd_low_reg  <= b * d_low;
+      ad_low_reg  <= a * d_low;
+      bc_low_reg  <= b * c_low;
     end
   end
 
-  // stage 4: sums
+  // stage 4: products
+  localparam integer LOW_PAD = PRODUCT_W - LOW_PRODUCT_W;
+
+  wire [PRODUCT_W-1:0] ac_high = {ac_high_reg, {LOW_W{1'b0}}};
+  wire [PRODUCT_W-1:0] bd_high = {bd_high_reg, {LOW_W{1'b0}}};
+  wire [PRODUCT_W-1:0] ad_high = {ad_high_reg, {LOW_W{1'b0}}};
+  wire [PRODUCT_W-1:0] bc_high = {bc_high_reg, {LOW_W{1'b0}}};
+  wire [PRODUCT_W-1:0] ac_low = {{LOW_PAD{ac_low_reg[LOW_PRODUCT_W-1]}}, ac_low_reg};
+  wire [PRODUCT_W-1:0] bd_low = {{LOW_PAD{bd_low_reg[LOW_PRODUCT_W-1]}}, bd_low_reg};
+  wire [PRODUCT_W-1:0] ad_low = {{LOW_PAD{ad_low_reg[LOW_PRODUCT_W-1]}}, ad_low_reg};
+  wire [PRODUCT_W-1:0] bc_low = {{LOW_PAD{bc_low_reg[LOW_PRODUCT_W-1]}}, bc_low_reg};
+
+  reg signed [PRODUCT_W-1:0] ac_reg;
+  reg signed [PRODUCT_W-1:0] bd_reg;
+  reg signed [PRODUCT_W-1:0] ad_reg;
+  reg signed [PRODUCT_W-1:0] bc_reg;
+
+  always @(posedge clk) begin
+    if (valid_reg[2]) begin
+      ac_reg <= ac_high + ac_low;
+      bd_reg <= bd_high + bd_low;
+      ad_reg <= ad_high + ad_low;
+      bc_reg <= bc_high + bc_low;
+    end
+  end
+
+  // stage 5: sums
   reg [SUM_W-1:0] sum_re_reg;
   reg [SUM_W-1:0] sum_im_reg;
 
   always @(posedge clk) begin
-    if (valid_reg[2]) begin
+    if (valid_reg[3]) begin
       sum_re_reg <= {ac_reg[PRODUCT_W-1], ac_reg} - {bd_reg[PRODUCT_W-1], bd_reg};
       sum_im_reg <= {ad_reg[PRODUCT_W-1], ad_reg} + {bc_reg[PRODUCT_W-1], bc_reg};
     end
   end
 
-  // stage 5: round, shift and clip
+  // stage 6: round, shift and clip
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] round_re = sum_re_reg + PRODUCT_HALF;
   wire [SUM_W-1:0] round_im = sum_im_reg + PRODUCT_HALF;
@@ -206,14 +248,14 @@ module sacq_fft_twiddle #(
   wire clipped = ~(fits_re & fits_im);
 
   // saturation of the frame
-  wire output_last = valid_reg[3] & last_reg[3];
+  wire output_last = valid_reg[4] & last_reg[4];
   reg sat_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       sat_reg <= 1'b0;
-    end else if (valid_reg[3]) begin
-      sat_reg <= ~last_reg[3] & (sat_reg | clipped);
+    end else if (valid_reg[4]) begin
+      sat_reg <= ~last_reg[4] & (sat_reg | clipped);
     end
   end
 
@@ -231,15 +273,15 @@ module sacq_fft_twiddle #(
       m_last_reg  <= 1'b0;
       m_sat_reg   <= 1'b0;
     end else begin
-      m_valid_reg <= valid_reg[3];
-      m_first_reg <= valid_reg[3] & first_reg[3];
+      m_valid_reg <= valid_reg[4];
+      m_first_reg <= valid_reg[4] & first_reg[4];
       m_last_reg  <= output_last;
-      m_sat_reg   <= output_last & (sat_reg | clipped | upstream_sat_reg[3]);
+      m_sat_reg   <= output_last & (sat_reg | clipped | upstream_sat_reg[4]);
     end
   end
 
   always @(posedge clk) begin
-    if (valid_reg[3]) begin
+    if (valid_reg[4]) begin
       m_sample_reg <= {clip_re, clip_im};
     end
   end
