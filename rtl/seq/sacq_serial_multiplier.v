@@ -155,42 +155,58 @@ module sacq_serial_multiplier #(
     end
   end
 
-  // column sums
-  reg [COLUMN_W-1:0] column_sum_reg;
-  reg [COLUMN_W-1:0] carry_reg;
+  // column sums; a new column starts from the previous column's carry,
+  // which is the running sum shifted down by one digit
+  reg  [COLUMN_W-1:0] column_sum_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [WIDE_P_W-1:0] product_reg;
+  reg  [WIDE_P_W-1:0] product_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg done_reg;
-  wire [COLUMN_W-1:0] column_base = partial_first_reg ? carry_reg : column_sum_reg;
-  wire [COLUMN_W-1:0] column_sum_next = column_base + {{(COLUMN_W - 2 * DIGIT_W) {1'b0}}, partial_reg};
-  wire [COLUMN_W-1:0] carry_next = {{DIGIT_W{1'b0}}, column_sum_next[COLUMN_W-1:DIGIT_W]};
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      done_reg <= 1'b0;
-    end else begin
-      done_reg <= partial_valid_reg && partial_end_reg;
-    end
-  end
+  wire [COLUMN_W-1:0] column_carry = {{DIGIT_W{1'b0}}, column_sum_reg[COLUMN_W-1:DIGIT_W]};
+  wire [COLUMN_W-1:0] column_base = partial_first_reg ? column_carry : column_sum_reg;
 
   always @(posedge clk) begin
     if (start) begin
-      carry_reg <= {COLUMN_W{1'b0}};
+      column_sum_reg <= {COLUMN_W{1'b0}};
     end else if (partial_valid_reg) begin
-      column_sum_reg <= column_sum_next;
-      if (partial_last_reg) begin
-        carry_reg <= carry_next;
-        product_reg[partial_column_reg*DIGIT_W+:DIGIT_W] <= column_sum_next[DIGIT_W-1:0];
-      end
-      if (partial_end_reg) begin
-        product_reg[COLUMN_TOP*DIGIT_W+:DIGIT_W] <= carry_next[DIGIT_W-1:0];
-      end
+      column_sum_reg <= column_base + {{(COLUMN_W - 2 * DIGIT_W) {1'b0}}, partial_reg};
     end
   end
 
-  assign busy    = issue_reg | select_valid_reg | partial_valid_reg;
-  assign done    = done_reg;
+  // digit write, one cycle after the column's last partial product
+  reg               write_valid_reg;
+  reg               write_end_reg;
+  reg [INDEX_W-1:0] write_column_reg;
+  reg               done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_valid_reg <= 1'b0;
+      write_end_reg   <= 1'b0;
+      done_reg        <= 1'b0;
+    end else begin
+      write_valid_reg <= partial_valid_reg && partial_last_reg;
+      write_end_reg   <= partial_valid_reg && partial_end_reg;
+      done_reg        <= write_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (partial_valid_reg && partial_last_reg) begin
+      write_column_reg <= partial_column_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_valid_reg) begin
+      product_reg[write_column_reg*DIGIT_W+:DIGIT_W] <= column_sum_reg[DIGIT_W-1:0];
+    end
+    if (write_end_reg) begin
+      product_reg[COLUMN_TOP*DIGIT_W+:DIGIT_W] <= column_sum_reg[2*DIGIT_W-1:DIGIT_W];
+    end
+  end
+
+  assign busy = issue_reg | select_valid_reg | partial_valid_reg | write_valid_reg | write_end_reg;
+  assign done = done_reg;
   assign product = product_reg[A_W+B_W-1:0];
 
 endmodule
