@@ -10,8 +10,10 @@ SIMULATORS += fourstate
 GATESYN_LINT_FAILURE := ^(ERROR|Warning):
 GATESYN_SYNTH_FAILURE := ^(ERROR|Warning):|\[SDC-[0-9]+\]|\[FLOW-042\]
 
-# synthesis warnings that are accepted, each with its reason
-GATESYN_SYNTH_ALLOWED :=
+# synthesis warnings that are accepted, each with its reason:
+# the clock-gate wrapper's enable latch is the one intended latch, and it is
+# transparent only while the clock is low
+GATESYN_SYNTH_ALLOWED := \[SV-227\] rtl/common/sacq_clock_gate\.v: \[SV-259\] rtl/common/sacq_clock_gate\.v:
 
 # elaboration check
 ELAB_DIR := $(BUILD_DIR)/elab
