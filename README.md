@@ -1,0 +1,77 @@
+# Stresa-ACQ
+
+Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS receiver. It captures a snapshot of 2-bit IF samples from the RF front end, searches a queue of codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the best cell over 105 serial correlators with code-Doppler compensation, and hands each hit to the tracking block. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and the testbench, and targets ASAP7 with the core clock at 360.096 MHz and the front-end clock at 16.368 MHz.
+
+```
+ fe_clk | clk
+ front end -> capture --async FIFO--> capture core side -> bank arbiter -> snapshot RAM (1 bank per ms)
+                                                              |          \
+ APB -> registers, code RAM ----------------------------> resampler       fine bank
+          job queue, result FIFO,                   (carrier NCO, 3-bit   (code NCO, 35 taps,
+          result port, irq                           mix, A&D to 2,048)    3 carriers, 105 cells)
+                                                              |                 |
+                                  lane 0 (and lane 1 in the large build)        |
+                                  transform <- spectrum multiply, rotation      |
+                                      |   \-> code and signal spectra           |
+                                      +--> detector (row buffer, peak, mean)    |
+                                                              |                 |
+                  sequencer: job start, frame order, best row, handoff, fine control, retire
+                  power controller: one clock gate per unit, RAM sleep
+```
+
+## Features
+
+- Capture through an asynchronous FIFO with a request/acknowledge start and stop, a 64-bit start count for the tracking handoff, overflow detection, and reset rules that keep each half of the crossing clear while either clock domain is in reset.
+- Resampling of each 16,368-sample millisecond to 2,048 complex samples by a 32-bit carrier NCO with 3-bit tables and an exact fractional accumulate-and-dump, eight samples a cycle.
+- A 2,048-point radix-2^2 single-path delay-feedback transform, forward and inverse, one sample per cycle with frames back to back, a per-stage scaling schedule for each frame type and sticky saturation flags.
+- Doppler rows by circular bin rotation (whole-kHz rows from one set of transforms, half-kHz rows from a second set mixed 500 Hz higher), conjugate multiply with scaling and saturation.
+- Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication.
+- Fine search of 3 Doppler rows at 250 Hz by 35 code offsets at one-sample spacing, with the code rate scaled by (1 + f_d/f_RF), and a hit decision against a noise figure converted from the coarse step.
+- A 32-entry job queue, a 32-entry result FIFO, a valid/ready result port, an interrupt and an abort. The fine step of one job overlaps the coarse step of the next.
+- One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them.
+- Two builds: `sacq_small` (4 ms snapshot, M up to 4, one transform lane, 32 code slots) and `sacq_large` (16 ms, M up to 16, two lanes, 64 code slots).
+
+The interface, registers and arithmetic are specified in `doc/interface.rst`, the units in `doc/microarchitecture.rst`, and the register header for software is `sw/sacq_regs.h`.
+
+## Running
+
+The test command is
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator and slang on both builds, `make elab` lets synthesis read both builds and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list` and ends with a line `N passed, N failed`. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the test command.
+
+| Target | What it does |
+| --- | --- |
+| `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
+| `make detection` | 200-trial detection and false-alarm runs on the reference model |
+| `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
+| `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
+
+## Measured results
+
+Each figure names the make target that measured it. The targets are the customer's.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 89.0% (178 of 200), reference model | `make detection` |
+| False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
+| Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
+| The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | -103 ps / -29 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +30 ps / +8 ps | `make synth` |
+
+Every transform output, row result and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. Place and route, equivalence checking, coverage, formal proofs and mutant runs are not part of the flow yet.
+
+## Repository
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | The RTL by unit, the shared include, the bound checkers, the behavioural RAM models for simulation and the file lists `sacq_small.f`, `sacq_large.f` and `checkers.f` |
+| `dv/` | The signal harness, the reference model, the testbenches, the test cases and the test list |
+| `doc/` | Interface specification, microarchitecture, design review and known issues |
+| `sw/` | Register header |
+| `syn/` | Constraints and the place-and-route configuration |
+| `tools/` | The make include of the flow tools, the synthesis script and notes |
