@@ -664,7 +664,19 @@ module sacq_spectrum (
   assign m_schedule = out_schedule_reg;
   assign m_sat = out_sat_reg;
 
-  assign busy = in_frame_reg || write_valid_reg || start_pending || read_run_reg ||
+  // The code RAM's read data arrives two edges after the read. The clock
+  // must run for them on the code lane even when only the other lane outputs.
+  reg [1:0] read_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_tail_reg <= 2'b00;
+    end else begin
+      read_tail_reg <= {read_tail_reg[0], read_run_reg};
+    end
+  end
+
+  assign busy = in_frame_reg || write_valid_reg || start_pending || read_run_reg || (|read_tail_reg) ||
       array_valid_reg || data_valid_reg || select_valid_reg || half_valid_reg ||
       product_valid_reg || sum_valid_reg || out_valid_reg;
 
