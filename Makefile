@@ -35,6 +35,8 @@ help:
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
 	@echo "make detection   200-trial detection and false-alarm runs on the reference model"
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
+	@echo "make throughput  cycles per PRN over a 32-job queue in both builds"
+	@echo "make power       clock enables when idle and during a job in both builds"
 	@echo "make sim TB=name [SIM=$(subst $(eval) ,|,$(SIMULATORS))] [SEED=n] [RANDINIT=1 DUT=module] [PLUSARGS=..] [WAVES=1] [EXPECT=text]"
 	@echo "make sim-build TB=name [SIM=..]"
 	@echo "make tools-check the tools the flow needs, with their versions"
@@ -127,14 +129,52 @@ run_sim = $(if $(EXPECT),$(1) 2>&1 | tee $(SIM_OUT)/sim.log; grep -qF -- '$(EXPE
 # flows
 include tools/flow.mk
 
-coverage formal mutants pnr:
+pnr:
 	@echo "make $@: not built yet" >&2; exit 1
+
+# coverage of the simulator tests: each rebuilt with line and user coverage into its own folder
+COVERAGE ?= 0
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage
+
+ifeq ($(COVERAGE),1)
+VL_DIR = $(COVERAGE_DIR)/vl/$(TB)
+VL_BUILD += --coverage-line --coverage-user
+VL_RUN += +verilator+coverage+file+$(COVERAGE_DIR)/data/$(or $(TEST_NAME),sim).$(TB).s$(SEED).$$$$.dat
+endif
+
+coverage:
+	$(PYTHON) dv/coverage/run.py --jobs $(NPROC) --out $(COVERAGE_DIR)
+
+# proofs, then the same properties in both simulators
+FORMAL_SIM = $(MAKE) sim TB=tb_formal TB_LIST=dv/formal/tb_formal.f SEED=1 EXPECT="tb_formal: PASSED"
+
+formal:
+	$(PYTHON) dv/formal/run.py --jobs $(NPROC) --out $(BUILD_DIR)/formal
+	$(FORMAL_SIM) SIM=verilator
+	$(FORMAL_SIM) SIM=fourstate
+
+# planted faults, each in a copy of the tree
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(NPROC) --out $(BUILD_DIR)/mutants $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # detection budget on the reference model
 MODEL_TOOL := $(PYTHON) dv/py/sacq_tools.py sacq_model
 
 detection:
 	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm
+
+# cycle counts of the 32-job queue in both builds, too long for make test
+.PHONY: throughput power
+
+throughput:
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests measure_latency measure_latency_large \
+		measure_throughput measure_throughput_large
+
+# clock enables when idle and during a job, both builds
+power:
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests power_idle power_idle_large power_job power_job_large
 
 # the reset value of FINE_THRESHOLD, from seeds that no target uses
 thresholds:

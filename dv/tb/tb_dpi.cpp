@@ -674,4 +674,16 @@ void tb_job_describe(int id) {
   std::printf("tb:   sat flags 0x%02x\n", t.sat_flags);
 }
 
+// mean of the fine sums and the unclipped noise figure of a job, or -1 when the fine step did not run
+double tb_job_fine_mean(int id, long long* noise) {
+  *noise = 0;
+  TbJob* job = find_job(id);
+  if (!job || !compute(*job) || !job->trace.fine.ran) return -1.0;
+  double total = 0.0;
+  for (const auto& row : job->trace.fine.sums)
+    for (uint64_t sum : row) total += static_cast<double>(sum);
+  *noise = static_cast<long long>(job->trace.noise);
+  return total / (sacq_model::kFineRows * sacq_model::kFineTaps);
+}
+
 }  // extern "C"

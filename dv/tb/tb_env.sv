@@ -665,6 +665,7 @@ package tb_env_pkg;
     endfunction
 
     `include "tb_tests.svh"
+    `include "tb_measure_tests.svh"
 
   endclass
 

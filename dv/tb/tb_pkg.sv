@@ -153,10 +153,10 @@ package tb_pkg;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= quiet_after) begin
+    if (reported < quiet_after) begin
       reported++;
       $error("%s", text);
-    end else if (errors == quiet_after + 1) begin
+    end else if (reported == quiet_after) begin
       reported++;
       $error("further errors are counted but not printed");
     end

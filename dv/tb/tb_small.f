@@ -5,6 +5,7 @@
 -f rtl/checkers.f
 dv/tb/tb_pkg.sv
 dv/tb/tb_if.sv
+dv/tb/tb_measure.sv
 dv/tb/tb_env.sv
 dv/tb/tb_fft_monitor.sv
 dv/tb/tb_detector_monitor.sv

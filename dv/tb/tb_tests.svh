@@ -240,7 +240,8 @@ task run_test(string name);
     "invalid_push": test_invalid_push();
     "dr08": test_dr08();
     "dr09": test_dr09();
-    default: fail($sformatf("unknown test %s", name));
+    "latency", "throughput", "power_idle", "power_job", "noise": run_measure_test(name);
+    default: run_control_test(name);
   endcase
 endtask
 
@@ -478,3 +479,5 @@ task test_dr09();
   drain_records(1, 1_500_000);
   expect_idle(500_000);
 endtask
+
+`include "tb_tests_control.svh"
