@@ -446,7 +446,7 @@ A job that passes the coarse screen is refined by 105 serial correlators on the 
 
 Row ``e`` uses the carrier step ``IF_STEP + (dc + e) x 65,600`` (mod 2^32) with the same phase rule and tables as the resampler. The local code runs at the rate ``R = 2^28 + ((dc x 10,905 + 128) >> 8)`` in units of 2^-32 chip per sample (``>>`` is an arithmetic shift), which is (1/16)(1 + f_d / f_RF) chips per sample with f_RF = 1,575.42 MHz. Tap ``j`` at snapshot sample ``n`` uses the chip ``floor((((n - s0 - j) R) mod (1,023 x 2^32)) / 2^32)``, where the modulo is the non-negative remainder.
 
-For every millisecond ``b`` of the M and every cell, the correlator sums ``I = sum v COS[q_e(n)] c_j(n)`` and ``Q = sum -v SIN[q_e(n)] c_j(n)`` over the 16,368 samples of the millisecond (each within 18 bits), and adds ``I^2 + Q^2`` to the cell's sum (40 bits, never wraps). The fine peak is the largest sum, the earliest in the order ``e`` ascending then ``j`` ascending among equal sums. It gives the fine code phase ``(s0 + j) mod 16,368`` and the fine Doppler ``dc + e``.
+For every millisecond ``b`` of the M and every cell, the correlator sums ``I = sum v COS[q_e(n)] c_j(n)`` and ``Q = sum -v SIN[q_e(n)] c_j(n)`` over the 16,368 samples of the millisecond (each within 18 bits), and adds ``I^2 + Q^2`` to the cell's sum (40 bits, never wraps). The fine peak is the largest sum, the earliest in the order ``e`` ascending then ``j`` ascending among equal sums. It gives the fine code phase ``(s0 + j) mod 16,368`` and the fine Doppler ``dc + e``. Note that the taps stay continuous across the code-period wrap: a tap with ``s0 + j`` at or above 16,368 follows the formula with the unreduced ``s0 + j``, so with a nonzero ``dc`` its replica is up to 0.4 samples away from the replica of the reduced phase, while the reported phase is reduced.
 
 The noise figure converts the best row's ``SUM`` to fine units: ``NOISE = floor(SUM x 10,039,655 x 2^x)``, limited to 2^40 - 1, with ``x = 2 T + POWER_SHIFT - 62`` and ``T = popcount(SCALE_SIGNAL) + popcount(SCALE_CODE) + PROD_SHIFT + popcount(SCALE_INVERSE)``. The constant is 2^40 divided by the mean energy of a resampled GPS C/A code, 109,516.9 (the sum of squares of the code frame, averaged over PRN 1 to 32, which range from 107,804 to 111,416). With noise alone, a coarse cell then has the mean ``M x 2,048^2 x E x N / (2^(2T) 2^POWER_SHIFT)`` per block energy ``N`` of the mixed samples and code energy ``E``, and a fine cell ``M x 16,368 x N``, so the two figures agree to within the code energy spread.
 

@@ -48,6 +48,8 @@ make lint elab test
 | `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
 | `make detection` | 200-trial detection and false-alarm runs on the reference model |
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
+| `make throughput` | Latency and cycles per PRN of both builds |
+| `make power` | Clock enables when idle and during a job in both builds |
 | `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
 
 ## Measured results
@@ -56,6 +58,10 @@ Each figure names the make target that measured it. The targets are the customer
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Latency of one PRN, 21 rows, M = 4, job start to record, small / large build | at most 300,000 / 180,000 cycles | 258,269 / 168,157 cycles | `make throughput` |
+| Cycles per PRN over a 32-PRN queue, 21 rows, M = 4, small / large build | at most 220,000 / 115,000 | 192,582.9 / 102,470.9 | `make throughput` |
+| Enabled clock cycles of the gated units in 10,000 idle cycles, both builds | none | none | `make power` |
+| Enable cycles over data-valid cycles of each gated unit during a job, both builds | at most 105% | at most 100.9% (capture core side) | `make power` |
 | Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 89.0% (178 of 200), reference model | `make detection` |
 | False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
