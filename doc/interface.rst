@@ -541,7 +541,7 @@ When ``PORT_ENABLE`` is 1, every hit committed to the FIFO is also copied to the
 Interrupt
 ---------
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The status bits are set by: ``RESULT``, a record committed; ``IDLE``, the last job in flight retired with the queue empty; ``CAPTURE_DONE``, a capture ended normally; ``OVERFLOW``, a capture overflowed; ``ERROR``, any ``ERROR_FLAGS`` bit set; ``ABORT_DONE``, an abort completed; ``SATURATION``, any ``SAT_FLAGS`` bit set.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The status bits are set by: ``RESULT``, a record committed; ``IDLE``, the last job in flight retired with the queue empty; ``CAPTURE_DONE``, a capture ended normally; ``OVERFLOW``, a capture overflowed; ``ERROR``, an ``ERROR_FLAGS`` bit set by hardware (an event, so clearing it leaves the flags as they are); ``ABORT_DONE``, an abort completed; ``SATURATION``, any ``SAT_FLAGS`` bit set.
 
 Ordering and concurrency
 ------------------------
@@ -583,7 +583,7 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
 Abort
 -----
 
-An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, stops the capture and every job. ``ABORTING`` is set, pushes and capture starts are refused, and the transform, spectrum unit, detector and fine bank are flushed. Every job in flight or in the queue retires one aborted record, oldest first, except a job whose record the result FIFO has already accepted. The aborted records are subject to the same FIFO back-pressure as any record. When the last one is committed and the units are idle, ``ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set. With a free FIFO, an abort completes within 8,192 cycles plus 4 cycles per aborted record.
+An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, stops the capture and every job. ``ABORTING`` is set, pushes and capture starts are refused, and the transform, spectrum unit, detector and fine bank are flushed. Every job in flight or in the queue retires one aborted record, oldest first, except a job whose record the result FIFO has already accepted. The aborted records are subject to the same FIFO back-pressure as any record. When the last one is committed and the units are idle, ``ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set. With a free FIFO and the port empty or disabled, an abort completes within 8,192 cycles plus 4 cycles per aborted record.
 
 Power
 -----
