@@ -138,7 +138,8 @@ COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 
 ifeq ($(COVERAGE),1)
 VL_DIR = $(COVERAGE_DIR)/vl/$(TB)
-VL_BUILD += --coverage-line --coverage-user
+# the split keeps gcc from spending over ten minutes on the transform testbench's coverage set-up
+VL_BUILD += --coverage-line --coverage-user --output-split-cfuncs 500
 VL_RUN += +verilator+coverage+file+$(COVERAGE_DIR)/data/$(or $(TEST_NAME),sim).$(TB).s$(SEED).$$$$.dat
 endif
 
@@ -157,7 +158,7 @@ formal:
 MUTANT_UNITS ?=
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(NPROC) --out $(BUILD_DIR)/mutants $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # detection budget on the reference model
 MODEL_TOOL := $(PYTHON) dv/py/sacq_tools.py sacq_model

@@ -4,9 +4,11 @@
 -f rtl/models/models.f
 -f rtl/sacq_large.f
 -f rtl/checkers.f
+-f dv/formal/checkers.f
 dv/tb/tb_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_measure.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_env.sv
 dv/tb/tb_fft_monitor.sv
 dv/tb/tb_detector_monitor.sv

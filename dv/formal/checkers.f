@@ -1,0 +1,6 @@
+// paths are relative to the repository root
+dv/formal/sacq_fifo_props.sv
+dv/formal/sacq_async_fifo_props.sv
+dv/formal/sacq_arb_props.sv
+dv/formal/sacq_code_ram_props.sv
+dv/formal/sacq_seq_props.sv

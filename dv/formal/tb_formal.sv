@@ -1,0 +1,358 @@
+// initial values and a run-time clock period are usual in a testbench
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off ZERODLY */
+module tb_formal;
+
+  localparam int CYCLES = 40000;
+
+  // clocks
+  logic clk = 1'b0;
+  logic wr_clk = 1'b0;
+  logic rd_clk = 1'b0;
+  int   wr_half = 7;
+
+  always #5 clk = ~clk;
+  always #(wr_half) wr_clk = ~wr_clk;
+  always #3 rd_clk = ~rd_clk;
+
+  logic rst_n = 1'b0;
+  logic wr_rst_n = 1'b0;
+  logic rd_rst_n = 1'b0;
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // fifos, one of a depth that is not a power of two
+  logic       fifo_flush;
+  logic [1:0] fifo_s_valid;
+  logic [1:0] fifo_m_ready;
+  logic [7:0] fifo_s_data;
+
+  formal_fifo #(
+      .WIDTH(8),
+      .DEPTH(3)
+  ) fifo3 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (fifo_flush),
+      .s_valid(fifo_s_valid[0]),
+      .s_data (fifo_s_data),
+      .m_ready(fifo_m_ready[0])
+  );
+
+  formal_fifo #(
+      .WIDTH(8),
+      .DEPTH(4)
+  ) fifo4 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (fifo_flush),
+      .s_valid(fifo_s_valid[1]),
+      .s_data (fifo_s_data),
+      .m_ready(fifo_m_ready[1])
+  );
+
+  // crossing fifo
+  logic       async_s_valid;
+  logic [7:0] async_s_data;
+  logic       async_rd_enable;
+  logic       async_m_ready;
+
+  formal_async_fifo #(
+      .WIDTH (8),
+      .ADDR_W(3)
+  ) async_fifo (
+      .wr_clk   (wr_clk),
+      .wr_rst_n (wr_rst_n),
+      .s_valid  (async_s_valid),
+      .s_data   (async_s_data),
+      .rd_clk   (rd_clk),
+      .rd_enable(async_rd_enable),
+      .rd_rst_n (rd_rst_n),
+      .m_ready  (async_m_ready)
+  );
+
+  // snapshot bank arbiter
+  localparam int BANKS = 4;
+
+  logic [BANKS-1:0] arb_sleep = '0;
+  logic             arb_wr_valid;
+  logic [      3:0] arb_wr_bank;
+  logic [      7:0] arb_wr_addr;
+  logic [    127:0] arb_wr_data;
+  logic             arb_crs_valid;
+  logic [      3:0] arb_crs_bank;
+  logic [      7:0] arb_crs_addr;
+  logic             arb_fin_valid;
+  logic [      3:0] arb_fin_bank;
+  logic [      7:0] arb_fin_addr;
+
+  formal_arb #(
+      .BANKS(BANKS)
+  ) arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sleep      (arb_sleep),
+      .s_wr_valid (arb_wr_valid),
+      .s_wr_bank  (arb_wr_bank),
+      .s_wr_addr  (arb_wr_addr),
+      .s_wr_data  (arb_wr_data),
+      .s_crs_valid(arb_crs_valid),
+      .s_crs_bank (arb_crs_bank),
+      .s_crs_addr (arb_crs_addr),
+      .s_fin_valid(arb_fin_valid),
+      .s_fin_bank (arb_fin_bank),
+      .s_fin_addr (arb_fin_addr)
+  );
+
+  // code RAM
+  localparam int CODE_SLOTS = 32;
+
+  logic        code_sleep = 1'b0;
+  logic        code_rs_valid;
+  logic [ 5:0] code_rs_slot;
+  logic [ 4:0] code_rs_word;
+  logic        code_fin_valid;
+  logic [ 5:0] code_fin_slot;
+  logic [ 4:0] code_fin_word;
+  logic        code_apb_valid;
+  logic        code_apb_write;
+  logic [ 5:0] code_apb_slot;
+  logic [ 4:0] code_apb_word;
+  logic [31:0] code_apb_wdata;
+
+  formal_code_ram #(
+      .CODE_SLOTS(CODE_SLOTS)
+  ) code_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sleep      (code_sleep),
+      .s_rs_valid (code_rs_valid),
+      .s_rs_slot  (code_rs_slot),
+      .s_rs_word  (code_rs_word),
+      .s_fin_valid(code_fin_valid),
+      .s_fin_slot (code_fin_slot),
+      .s_fin_word (code_fin_word),
+      .s_apb_valid(code_apb_valid),
+      .s_apb_write(code_apb_write),
+      .s_apb_slot (code_apb_slot),
+      .s_apb_word (code_apb_word),
+      .s_apb_wdata(code_apb_wdata)
+  );
+
+  // sequencer, with no frame traffic: jobs retire as capture errors or aborted
+  logic        seq_job_valid = 1'b0;
+  logic [ 7:0] seq_job_seq;
+  logic [ 7:0] seq_job_prn;
+  logic [ 5:0] seq_job_slot;
+  logic [ 4:0] seq_job_m;
+  logic [ 3:0] seq_filled = 4'b0011;
+  logic        seq_abort;
+  logic        seq_rec_ready;
+
+  formal_seq seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_job_valid       (seq_job_valid),
+      .s_job_seq         (seq_job_seq),
+      .s_job_prn         (seq_job_prn),
+      .s_job_slot        (seq_job_slot),
+      .s_job_center      (8'd0),
+      .s_job_rows        (5'd3),
+      .s_job_m           (seq_job_m),
+      .s_job_threshold   (16'd0),
+      .cfg_if_step       (32'h4000_0000),
+      .cfg_scale_code    (11'd0),
+      .cfg_scale_signal  (11'd0),
+      .cfg_scale_inverse (11'h03f),
+      .cfg_prod_shift    (5'd7),
+      .cfg_power_shift   (5'd7),
+      .cfg_fine_threshold(16'h0613),
+      .cap_filled        (seq_filled),
+      .cap_running       (1'b0),
+      .abort_req         (seq_abort),
+      .m_rec_ready       (seq_rec_ready),
+      .m_rs_cmd_ready    (1'b0),
+      .rs_frame_ready    (1'b0),
+      .sp_bank_written   (4'd0),
+      .sp_code_written   (1'b0),
+      .sp_out_last       (1'b0),
+      .sp_out_sat        (1'b0),
+      .sp_out_tag        ('0),
+      .fft_out_last      (1'b0),
+      .fft_out_sat       (1'b0),
+      .fft_out_tag       ('0),
+      .det_row_valid     (1'b0),
+      .det_row_index     (5'd0),
+      .det_row_job       (1'b0),
+      .det_row_peak      ('0),
+      .det_row_lag       ('0),
+      .det_row_second    ('0),
+      .det_row_second_lag('0),
+      .det_row_sum       ('0),
+      .det_row_sat       (1'b0),
+      .m_fine_ready      (1'b0),
+      .s_fine_valid      (1'b0),
+      .s_fine_peak       ('0),
+      .s_fine_tap        ('0),
+      .s_fine_row        ('0),
+      .rs_busy           (1'b0),
+      .fft_busy          (1'b0),
+      .sp_busy           (1'b0),
+      .det_busy          (1'b0),
+      .fine_busy         (1'b0)
+  );
+
+  // stimulus on the core clock
+  logic [7:0] next_seq = 8'd0;
+  int seq_abort_wait = 0;
+  logic seq_job_taken = 1'b0;
+
+  always @(posedge clk) begin
+    seq_job_taken <= seq_job_valid && seq.s_job_ready;
+  end
+
+  always @(negedge clk) begin
+    fifo_flush   <= chance(1);
+    fifo_s_valid <= {chance(60), chance(60)};
+    fifo_m_ready <= {chance(50), chance(50)};
+    fifo_s_data  <= 8'($urandom);
+
+    arb_wr_addr   <= 8'($urandom % 8);
+    arb_wr_data   <= {$urandom, $urandom, $urandom, $urandom};
+    arb_crs_addr  <= 8'($urandom % 8);
+    arb_fin_addr  <= 8'($urandom % 8);
+
+    code_rs_slot   <= 6'($urandom % CODE_SLOTS);
+    code_rs_word   <= 5'($urandom % 4);
+    code_fin_slot  <= 6'($urandom % CODE_SLOTS);
+    code_fin_word  <= 5'($urandom % 4);
+    code_apb_write <= chance(50);
+    code_apb_slot  <= 6'($urandom % CODE_SLOTS);
+    code_apb_word  <= 5'($urandom % 4);
+    code_apb_wdata <= $urandom;
+
+    seq_rec_ready <= chance(70);
+    seq_abort     <= 1'b0;
+    if (seq_abort_wait == 0) begin
+      seq_abort      <= rst_n;
+      seq_abort_wait <= 200 + int'($urandom % 800);
+    end else begin
+      seq_abort_wait <= seq_abort_wait - 1;
+    end
+    if (!seq_job_valid || seq_job_taken) begin
+      seq_job_valid <= rst_n && !seq.aborting && !seq.abort_done && !seq_abort && chance(30);
+      seq_job_seq   <= next_seq + 8'(seq_job_taken);
+      seq_job_prn   <= 8'($urandom);
+      seq_job_slot  <= 6'($urandom % CODE_SLOTS);
+      seq_job_m     <= 5'(1 + $urandom % 4);
+      if (seq_job_taken) begin
+        next_seq <= next_seq + 8'd1;
+      end
+    end
+    if (chance(1)) begin
+      seq_filled <= 4'($urandom);
+    end
+  end
+
+  // requests, and sleep that rises only for a bank nobody requests in that cycle
+  always @(negedge clk) begin
+    automatic logic wr_valid = chance(40);
+    automatic logic [3:0] wr_bank = chance(90) ? 4'($urandom % BANKS) : 4'($urandom);
+    automatic logic crs_valid = chance(50);
+    automatic logic [3:0] crs_bank = 4'($urandom % BANKS);
+    automatic logic fin_valid = chance(50);
+    automatic logic [3:0] fin_bank = 4'($urandom % BANKS);
+    automatic logic [BANKS-1:0] requested = '0;
+    automatic logic [BANKS-1:0] sleep_next = arb_sleep;
+    automatic logic [2:0] code_valid = {chance(60), chance(30), chance(30)};
+    for (int bank = 0; bank < BANKS; bank++) begin
+      requested[bank] = (wr_valid && wr_bank == 4'(bank)) || (crs_valid && crs_bank == 4'(bank)) ||
+          (fin_valid && fin_bank == 4'(bank));
+      if (arb_sleep[bank]) begin
+        sleep_next[bank] = !chance(20);
+      end else if (!requested[bank]) begin
+        sleep_next[bank] = chance(2);
+      end
+    end
+    arb_wr_valid   <= wr_valid;
+    arb_wr_bank    <= wr_bank;
+    arb_crs_valid  <= crs_valid;
+    arb_crs_bank   <= crs_bank;
+    arb_fin_valid  <= fin_valid;
+    arb_fin_bank   <= fin_bank;
+    arb_sleep      <= sleep_next;
+    code_rs_valid  <= code_valid[0];
+    code_fin_valid <= code_valid[1];
+    code_apb_valid <= code_valid[2];
+    if (code_sleep) begin
+      code_sleep <= !chance(20);
+    end else if (code_valid == 3'b000) begin
+      code_sleep <= chance(2);
+    end
+  end
+
+  // crossing fifo sides, each on its own clock
+  always @(negedge wr_clk) begin
+    async_s_valid <= chance(60);
+    async_s_data  <= 8'($urandom);
+  end
+
+  always @(negedge rd_clk) begin
+    async_rd_enable <= chance(70);
+  end
+
+  // The read side may take a word only in a cycle where its gated clock runs.
+  int rd_clk_count = 0;
+
+  always @(posedge rd_clk) begin
+    rd_clk_count <= rd_clk_count + 1;
+  end
+
+  assign async_m_ready = async_rd_enable && rd_rst_n && (rd_clk_count % 3 != 0);
+
+  // checks made
+  int fifo_checks = 0;
+  int async_checks = 0;
+  int arb_checks = 0;
+  int code_checks = 0;
+  int seq_checks = 0;
+
+  always @(posedge clk) begin
+    if (fifo3.dut.u_fifo_props.watched_out) fifo_checks <= fifo_checks + 1;
+    if (fifo4.dut.u_fifo_props.watched_out) fifo_checks <= fifo_checks + 1;
+    if (arb.dut.u_arb_props.crs_check[2] || arb.dut.u_arb_props.fin_check[2]) arb_checks <= arb_checks + 1;
+    if (code_ram.dut.u_code_ram_props.rs_check[2] || code_ram.dut.u_code_ram_props.fin_check[2] ||
+        code_ram.dut.u_code_ram_props.apb_check[2]) begin
+      code_checks <= code_checks + 1;
+    end
+    if (seq.dut.u_seq_props.watched_out) seq_checks <= seq_checks + 1;
+  end
+
+  always @(posedge rd_clk) begin
+    if (async_fifo.dut.u_async_fifo_props.watched_out && async_fifo.rd_gclk) async_checks <= async_checks + 1;
+  end
+
+  initial begin
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge wr_clk);
+    wr_rst_n = 1'b1;
+    repeat (3) @(negedge rd_clk);
+    rd_rst_n = 1'b1;
+    repeat (CYCLES / 2) @(posedge clk);
+    wr_half = 2;
+    repeat (CYCLES / 2) @(posedge clk);
+    $display("tb_formal: checks fifo %0d, crossing %0d, arbiter %0d, code RAM %0d, sequencer %0d",
+             fifo_checks, async_checks, arb_checks, code_checks, seq_checks);
+    if (fifo_checks == 0 || async_checks == 0 || arb_checks == 0 || code_checks == 0 || seq_checks == 0) begin
+      $fatal(1, "tb_formal: a property was never exercised");
+    end
+    $display("tb_formal: PASSED");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on ZERODLY */
+/* verilator lint_on PROCASSINIT */

@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+
+import argparse
+import csv
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+MAX_WAIVED = 2
+LINT = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--default-language", "1800-2017",
+        "+1364-2005ext+v", "-Irtl/include"]
+MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
+KILL_GRACE_S = 5
+
+
+class TableError(Exception):
+    pass
+
+
+def read_table(path):
+    if not path.exists():
+        shown = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+        raise TableError(f"{shown}: missing, the draw has not been made (dv/mutants/draw.py)")
+    with open(path, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    for row in rows:
+        if not row.get("old") or not row.get("new") or row["old"] == row["new"]:
+            raise TableError(f"{path}: row {row.get('id')} has no fault")
+    return rows
+
+
+def read_dispositions(path):
+    dispositions = {}
+    if not path.exists():
+        return dispositions
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 2)
+        if len(words) < 3 or words[1] not in ("equivalent", "waived"):
+            raise TableError(f"{path}:{number}: expected ID equivalent|waived REASON")
+        dispositions[words[0]] = (words[1], words[2])
+    waived = [key for key, (kind, _) in dispositions.items() if kind == "waived"]
+    if len(waived) > MAX_WAIVED:
+        raise TableError(f"{path}: {len(waived)} mutants waived, at most {MAX_WAIVED} may be")
+    return dispositions
+
+
+def locate(lines, row):
+    """Index of the row's line in the current file, or None when the line is gone."""
+    number = int(row["line"]) - 1
+    if 0 <= number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - number))
+
+
+def copy_tree(target):
+    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"], cwd=ROOT, check=True,
+                             capture_output=True).stdout.decode().split("\0")
+    if target.exists():
+        shutil.rmtree(target)
+    for name in filter(None, listing):
+        source = ROOT / name
+        if source.is_file():
+            destination = target / name
+            destination.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, destination)
+
+
+def run_command(command, cwd, log, timeout):
+    environment = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
+    with open(log, "a") as handle:
+        handle.write(f"# {command}\n")
+        handle.flush()
+        process = subprocess.Popen(command, shell=True, executable="/bin/bash", cwd=cwd, env=environment,
+                                   stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(KILL_GRACE_S)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return None
+
+
+def build_command(command):
+    """The build step of a 'make sim' test, so a build error is told apart from a failed test."""
+    try:
+        words = shlex.split(command.split("&&")[0])
+    except ValueError:
+        return None
+    if not words or words[0] != "make" or "sim" not in words:
+        return None
+    words = ["sim-build" if word == "sim" else word for word in words if not word.startswith("EXPECT=")]
+    return shlex.join(words)
+
+
+def lint_commands():
+    commands = []
+    for build in ("sacq_small", "sacq_large"):
+        commands.append(shlex.join(LINT + ["--top-module", build, "-f", "rtl/models/models.f", "-f",
+                                           f"rtl/{build}.f"]))
+    return commands
+
+
+def equivalence(row, tree, work):
+    """Prove the mutated module equal to the original with eqy."""
+    file = row["file"]
+    module = re.search(r"^\s*module\s+(\w+)", (ROOT / file).read_text(), re.M)
+    if not module:
+        return False
+    sources = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").rglob("*.v")) + \
+        [line.strip() for line in (ROOT / "rtl" / "models" / "models.f").read_text().splitlines()
+         if line.strip().endswith(".v")]
+    sources = list(dict.fromkeys(sources))
+    gold = " ".join(str(ROOT / name) for name in sources)
+    gate = " ".join(str(tree / name) for name in sources)
+    include = ROOT / "rtl" / "include"
+    config = work / "equivalence.eqy"
+    config.write_text(
+        f"[gold]\nread_slang -I {include} --top {module.group(1)} {gold}\nprep -top {module.group(1)}\n\n"
+        f"[gate]\nread_slang -I {include} --top {module.group(1)} {gate}\nprep -top {module.group(1)}\n\n"
+        "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
+    log = work / "equivalence.log"
+    status = run_command(f"eqy -f -d {work / 'eqy'} {config}", work, log, 1800)
+    return status == 0
+
+
+def run_mutant(row, tests, dispositions, out_dir):
+    work = out_dir / row["id"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "run.log"
+    log.write_text(f"# {row['id']}: {row['file']}:{row['line']} {row['operator']}\n")
+    result = {"id": row["id"], "unit": row["unit"], "test": row["test"], "note": ""}
+
+    if row["test"] not in tests:
+        result["status"] = "no test"
+        result["note"] = row["test"] if row["test"] != "no test yet" else ""
+        return result
+    path = ROOT / row["file"]
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    index = locate([line.rstrip("\n") for line in lines], row)
+    if index is None:
+        result["status"] = "line gone"
+        return result
+    if index + 1 != int(row["line"]):
+        result["note"] = f"now line {index + 1}"
+
+    tree = work / "tree"
+    copy_tree(tree)
+    indent = re.match(r"^\s*", lines[index]).group(0)
+    lines[index] = f"{indent}{row['new']}\n"
+    (tree / row["file"]).write_text("".join(lines))
+
+    test = tests[row["test"]]
+    start = time.monotonic()
+    for command in lint_commands() + list(filter(None, [build_command(test.command)])):
+        if run_command(command, tree, log, test.timeout) != 0:
+            result["status"] = "build error"
+            return result
+    status = run_command(test.command, tree, log, test.timeout)
+    result["seconds"] = time.monotonic() - start
+    if status is None:
+        result["status"] = "timeout"
+    elif status != 0:
+        result["status"] = "killed"
+    else:
+        result["status"] = "survived"
+        kind, reason = dispositions.get(row["id"], (None, None))
+        if kind == "waived":
+            result["status"] = "waived"
+            result["note"] = reason
+        elif kind == "equivalent":
+            proved = equivalence(row, tree, work)
+            result["status"] = "equivalent" if proved else "survived"
+            result["note"] = reason if proved else "equivalence not proved, see equivalence.log"
+    if result["status"] in ("killed", "equivalent", "waived"):
+        shutil.rmtree(tree, ignore_errors=True)
+    return result
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run its test.")
+    parser.add_argument("ids", nargs="*", help="only these mutants")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.csv")
+    parser.add_argument("--dispositions", type=Path, default=ROOT / "dv" / "mutants" / "dispositions.txt")
+    parser.add_argument("--units", nargs="*", default=[], help="only the mutants of these units")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    args = parser.parse_args(argv)
+
+    try:
+        rows = read_table(args.table)
+        dispositions = read_dispositions(args.dispositions)
+        tests = {test.name: test for test in run_tests.read_tests(ROOT / "dv" / "tests.list")}
+    except (TableError, OSError, run_tests.ListError) as error:
+        print(f"mutants: {error}")
+        print("0 passed, 0 failed")
+        return 2
+    units = [unit.rstrip("/") for unit in args.units]
+    chosen = [row for row in rows if (not args.ids or row["id"] in args.ids) and (not units or row["unit"] in units)]
+    if not chosen:
+        print("mutants: no mutant chosen")
+        print("0 passed, 0 failed")
+        return 2
+
+    args.out = args.out.resolve()
+    args.out.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda row: run_mutant(row, tests, dispositions, args.out), chosen))
+
+    accepted = ("killed", "equivalent", "waived")
+    with open(args.out / "results.csv", "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=("id", "unit", "test", "status", "note"), extrasaction="ignore",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(results)
+    for result in results:
+        note = f" ({result['note']})" if result["note"] else ""
+        print(f"{result['status']:<12} {result['id']:<5} {result['unit']:<14} {result['test']}{note}")
+    passed = sum(1 for result in results if result["status"] in accepted)
+    counts = {}
+    for result in results:
+        counts[result["status"]] = counts.get(result["status"], 0) + 1
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    print(f"{passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
