@@ -3,7 +3,6 @@
 -f rtl/models/models.f
 -f rtl/sacq_small.f
 -f rtl/checkers.f
--f dv/formal/checkers.f
 dv/tb/tb_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_measure.sv
