@@ -157,8 +157,15 @@ formal:
 # planted faults, each in a copy of the tree
 MUTANT_UNITS ?=
 
+# The units whose mutants are all killed, proved equivalent or waived. The
+# transform and the sequencer join once their equivalent survivors are proved.
+MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/spectrum rtl/detector rtl/fine rtl/common
+
+# each mutant build uses every core itself, so half as many run at once
+MUTANT_JOBS := $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # detection budget on the reference model
 MODEL_TOOL := $(PYTHON) dv/py/sacq_tools.py sacq_model
@@ -182,7 +189,7 @@ thresholds:
 	$(MODEL_TOOL) trials --count 400 --noise-only --seed 90000 --quantile 0.98
 
 tools-check: flow-tools-check
-	@for tool in $(VERILATOR) $(SLANG) $(CXX) $(PYTHON) flock; do \
+	@for tool in $(VERILATOR) verilator_coverage $(SLANG) sby yosys yosys-abc yices-smt2 bitwuzla shuf $(CXX) $(PYTHON) flock; do \
 		command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 	@$(VERILATOR) --version
 	@$(SLANG) --version

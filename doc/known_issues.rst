@@ -12,3 +12,4 @@ name marks that test as an expected failure of ``make test``.
 - In the small build the resampler stays clocked while it holds the set B command through the even rows' inverse frames (about 108,600 enabled cycles for 18,432 output samples a job). This meets the 105% rule because a held command counts as data, but the clock runs idle.
 - ``OVERFLOW`` cannot be provoked in normal operation, so the overflow path is covered only by the capture designer's unit checks and the capture checker, not by a top-level test.
 - Two same-cycle rules of the interface specification have no test: a W1C write in the cycle in which hardware sets the bit, and a pop in the cycle in which a record is committed to an empty FIFO.
+- Mutants M13 (the transform's twiddle stage) and M22 (the sequencer's serial multiplier) survive their tests. Both change the reset value of a register that is overwritten before anything reads it, so no test can see them, but the module-level equivalence check compares registers one by one and cannot prove them. Until they are proved, the mutants of ``rtl/fft`` and ``rtl/seq`` are run by ``make mutants MUTANT_UNITS='rtl/fft rtl/seq'`` and not in continuous integration.

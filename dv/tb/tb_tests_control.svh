@@ -191,6 +191,7 @@ task run_control_test(input string name);
     "errors": test_errors();
     "irq": test_irq();
     "reset_first_cycle": test_reset_first_cycle();
+    "hit_bar": test_hit_bar();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1191,4 +1192,48 @@ task test_reset_first_cycle();
   reset_watch = 1'b0;
   check(reset_quiet_errors == 0, $sformatf("%0d cycles with outputs active in a core reset",
                                            reset_quiet_errors));
+endtask
+
+// FINE_THRESHOLD set exactly at a job's peak over noise, from the model, so
+// that the job is a hit and one more threshold step would make it a miss
+task test_hit_bar();
+  int probe;
+  int job;
+  int bar_rows;
+  int bar_m;
+  int unsigned w0, w1, w2, w3;
+  longint unsigned ratio;
+  longint unsigned bar;
+  bit found;
+  reset_all();
+  first_access();
+  setup_steps();
+  capture(2, CAPTURE_BACKDOOR);
+
+  found = 1'b0;
+  for (int rows = 1; rows <= 9 && !found; rows += 2) begin
+    for (int m = 1; m <= 2 && !found; m++) begin
+      probe = tb_job_new(next_seq, 0, control_prn, 6, rows, m, 'h0800, cfg_if_step, cfg_scale_code,
+                         cfg_scale_signal, cfg_scale_inverse, cfg_shifts, cfg_fine_threshold);
+      void'(tb_job_record(probe, w0, w1, w2, w3));
+      if (record_kind(w0) <= int'(KIND_MISS) && !w0[17] && !w0[16] && w3 != 0) begin
+        ratio = (longint'(w2) * 256) / longint'(w3);
+        // an even bar, so that setting its lowest bit moves it past the ratio
+        if (ratio % 2 == 0 && ratio > 0 && ratio < 'h10000) begin
+          found = 1'b1;
+          bar = ratio;
+          bar_rows = rows;
+          bar_m = m;
+        end
+      end
+    end
+  end
+  check(found, "no job of the control case has an even peak over noise ratio below 256");
+  if (!found) return;
+
+  $display("tb: hit bar 0x%04h for %0d rows, M = %0d", bar, bar_rows, bar_m);
+  write_config(REG_FINE_THRESHOLD, int'(bar));
+  push_job(0, control_prn, 6, bar_rows, bar_m, 'h0800, job);
+  expect_model_kind(job, int'(KIND_HIT), "job at the hit bar");
+  drain_records(1, 600_000);
 endtask

@@ -38,10 +38,10 @@ The interface, registers and arithmetic are specified in `doc/interface.rst`, th
 The test command is
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make elab` lets synthesis read both builds and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list` and ends with a line `N passed, N failed`. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the test command.
+`make lint` runs Verilator and slang on both builds, `make elab` lets synthesis read both builds and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list` and ends with a line `N passed, N failed`. `make coverage`, `make formal` and `make mutants` follow, as described in `dv/coverage`, `dv/formal` and `dv/mutants`. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the test command.
 
 | Target | What it does |
 | --- | --- |
@@ -50,6 +50,9 @@ make lint elab test
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
+| `make coverage` | Line, branch and cover point coverage of the RTL over the simulator tests |
+| `make formal` | Proofs of the FIFOs, arbiters and job order, and the same properties in both simulators |
+| `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
 | `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
 
 ## Measured results
@@ -69,7 +72,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | -103 ps / -29 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +30 ps / +8 ps | `make synth` |
 
-Every transform output, row result and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. Place and route, equivalence checking, coverage, formal proofs and mutant runs are not part of the flow yet.
+Every transform output, row result and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. Place and route and the equivalence check of its netlists are not part of the flow yet.
 
 ## Repository
 
