@@ -69,6 +69,9 @@ Each figure names the make target that measured it. The targets are the customer
 | False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
+| Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines, 99.2% of branches, all 22 cover points hit | `make coverage` |
+| Proofs of the FIFOs, the two arbiters and the job order | every task proved | 14 tasks pass: unbounded proofs for the FIFOs and the arbiters' control, 10 cycles for the arbiters' read data, 24 cycles for the job order | `make formal` |
+| Drawn mutants (deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 waived, 2 not yet proved equivalent | `make mutants MUTANT_UNITS='rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common'` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | -103 ps / -29 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +30 ps / +8 ps | `make synth` |
 
