@@ -154,8 +154,9 @@ formal:
 	$(FORMAL_SIM) SIM=verilator
 	$(FORMAL_SIM) SIM=fourstate
 
-# planted faults, each in a copy of the tree. The units whose mutants are all killed, proved equivalent or waived. The
-# transform and the sequencer join once their equivalent survivors are proved.
+# planted faults, each in a copy of the tree, of the units whose mutants are
+# all killed, proved equivalent or waived; the transform and the sequencer
+# join once their equivalent survivors are proved
 MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/spectrum rtl/detector rtl/fine rtl/common
 
 # each mutant build uses every core itself, so half as many run at once
