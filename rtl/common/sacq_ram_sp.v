@@ -43,7 +43,6 @@ module sacq_ram_sp #(
 
   // output register
   wire             read = ce & ~we;
-  wire             write = ce & we;
   reg              read_pending_reg;
   reg  [WIDTH-1:0] rdata_reg;
   wire [WIDTH-1:0] array_rdata;
@@ -60,8 +59,9 @@ module sacq_ram_sp #(
 
   assign rdata = rdata_reg;
 
-  // Every macro input except ce_in is forced to zero outside an access of
-  // that macro, so the pins do not toggle while it is idle.
+  // The users hold every input outside its access, so a lone macro takes
+  // them as they are. The inputs of a tile are forced to zero while the
+  // held address selects another tile, so an idle tile's pins stay still.
   generate
     if (ADDR_W != ADDR_W_EXPECTED) begin : g_bad_addr_w
 
@@ -75,7 +75,7 @@ module sacq_ram_sp #(
       reg [WIDTH-1:0] array_rdata_reg;
 
       always @(posedge clk) begin
-        if (write) begin
+        if (ce && we) begin
           mem[addr] <= wdata;
         end
       end
@@ -93,9 +93,9 @@ module sacq_ram_sp #(
       fakeram_256x128 u_macro (
           .clk    (clk),
           .ce_in  (ce),
-          .we_in  (write),
-          .addr_in(addr & {ADDR_W{ce}}),
-          .wd_in  (wdata & {WIDTH{write}}),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
           .rd_out (array_rdata)
       );
 
@@ -109,9 +109,9 @@ module sacq_ram_sp #(
       fakeram7_2048x39 u_macro (
           .clk    (clk),
           .ce_in  (ce),
-          .we_in  (write),
-          .addr_in(addr & {ADDR_W{ce}}),
-          .wd_in  (macro_wdata & {WIDE_DATA_W{write}}),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (macro_wdata),
           .rd_out (macro_rdata)
       );
 
@@ -136,15 +136,14 @@ module sacq_ram_sp #(
 
       for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
         localparam [SELECT_W-1:0] TILE_INDEX = tile;
-        wire tile_ce = ce & (tile_select == TILE_INDEX);
-        wire tile_we = write & (tile_select == TILE_INDEX);
+        wire tile_selected = (tile_select == TILE_INDEX);
 
         fakeram7_256x32 u_macro (
             .clk    (clk),
-            .ce_in  (tile_ce),
-            .we_in  (tile_we),
-            .addr_in(tile_addr & {TILE_ADDR_W{tile_ce}}),
-            .wd_in  (tile_wdata & {TILE_DATA_W{tile_we}}),
+            .ce_in  (ce & tile_selected),
+            .we_in  (we & tile_selected),
+            .addr_in(tile_addr & {TILE_ADDR_W{tile_selected}}),
+            .wd_in  (tile_wdata & {TILE_DATA_W{tile_selected}}),
             .rd_out (tile_rdata[tile])
         );
       end
@@ -163,28 +162,24 @@ module sacq_ram_sp #(
       wire tile_select = addr[ADDR_W-1];
       wire [TILE_ADDR_W-1:0] tile_addr = addr[TILE_ADDR_W-1:0];
       reg tile_select_reg;
-      wire low_ce = ce & ~tile_select;
-      wire low_we = write & ~tile_select;
-      wire high_ce = ce & tile_select;
-      wire high_we = write & tile_select;
       wire [WIDTH-1:0] low_rdata;
       wire [WIDTH-1:0] high_rdata;
 
       fakeram_256x64 u_macro_low (
           .clk    (clk),
-          .ce_in  (low_ce),
-          .we_in  (low_we),
-          .addr_in(tile_addr & {TILE_ADDR_W{low_ce}}),
-          .wd_in  (wdata & {WIDTH{low_we}}),
+          .ce_in  (ce & ~tile_select),
+          .we_in  (we & ~tile_select),
+          .addr_in(tile_addr & {TILE_ADDR_W{~tile_select}}),
+          .wd_in  (wdata & {WIDTH{~tile_select}}),
           .rd_out (low_rdata)
       );
 
       fakeram_256x64 u_macro_high (
           .clk    (clk),
-          .ce_in  (high_ce),
-          .we_in  (high_we),
-          .addr_in(tile_addr & {TILE_ADDR_W{high_ce}}),
-          .wd_in  (wdata & {WIDTH{high_we}}),
+          .ce_in  (ce & tile_select),
+          .we_in  (we & tile_select),
+          .addr_in(tile_addr & {TILE_ADDR_W{tile_select}}),
+          .wd_in  (wdata & {WIDTH{tile_select}}),
           .rd_out (high_rdata)
       );
 
@@ -201,9 +196,9 @@ module sacq_ram_sp #(
       fakeram_256x64 u_macro (
           .clk    (clk),
           .ce_in  (ce),
-          .we_in  (write),
-          .addr_in(addr & {ADDR_W{ce}}),
-          .wd_in  (wdata & {WIDTH{write}}),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
           .rd_out (array_rdata)
       );
 
@@ -212,9 +207,9 @@ module sacq_ram_sp #(
       fakeram7_128x64 u_macro (
           .clk    (clk),
           .ce_in  (ce),
-          .we_in  (write),
-          .addr_in(addr & {ADDR_W{ce}}),
-          .wd_in  (wdata & {WIDTH{write}}),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
           .rd_out (array_rdata)
       );
 
