@@ -26,7 +26,7 @@ module sacq_arb_props #(
     input wire [ BANKS-1:0] bank_ce,
     input wire [ BANKS-1:0] bank_we,
     input wire [ADDR_W-1:0] bank_addr [0:BANKS-1],
-    input wire [WORD_W-1:0] bank_wdata,
+    input wire [WORD_W-1:0] bank_wdata[0:BANKS-1],
     input wire [WORD_W-1:0] bank_rdata[0:BANKS-1]
 );
 
@@ -105,10 +105,8 @@ module sacq_arb_props #(
   end
 
   a_arb_bank_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_ce == expected_ce && bank_we == expected_we);
-
-  a_arb_write_data :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_we == {BANKS{1'b0}} || bank_wdata == expected_wdata);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_ce == expected_ce && (bank_we & bank_ce) == expected_we);
 
   genvar access_bank;
   generate
@@ -119,6 +117,10 @@ module sacq_arb_props #(
 
       a_arb_bank_awake :
       assert property (@(posedge clk) disable iff (!rst_n) !bank_ce[access_bank] || awake[access_bank]);
+
+      a_arb_write_data :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(bank_ce[access_bank] && bank_we[access_bank]) || bank_wdata[access_bank] == expected_wdata);
     end
   endgenerate
 

@@ -87,13 +87,14 @@ module sacq_code_ram_props #(
   end
 
   a_code_ram_access :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_ce == expected_ce && ram_we == expected_we);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_ce == expected_ce && (!ram_ce || ram_we == expected_we));
 
   a_code_ram_addr :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_ce || ram_addr == expected_addr);
 
   a_code_ram_wdata :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_we || ram_wdata == expected_wdata);
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_ce && ram_we) || ram_wdata == expected_wdata);
 
   a_code_ram_awake :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_ce || awake);

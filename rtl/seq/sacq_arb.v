@@ -60,42 +60,40 @@ module sacq_arb #(
   assign s_fin_ready = fin_grant;
 
   // bank access registers
+  // Each bank has its own registers, loaded only with its own grant, so the
+  // inputs of an idle bank hold while the other banks are accessed.
   reg  [      BANKS-1:0] ce_reg;
   reg  [      BANKS-1:0] we_reg;
   reg  [BANK_ADDR_W-1:0] addr_reg  [0:BANKS-1];
-  reg  [BANK_WORD_W-1:0] wdata_reg;
+  reg  [BANK_WORD_W-1:0] wdata_reg [0:BANKS-1];
   wire [BANK_WORD_W-1:0] rdata     [0:BANKS-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wdata_reg <= {BANK_WORD_W{1'b0}};
-    end else if (wr_grant) begin
-      wdata_reg <= s_wr_data;
-    end
-  end
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire wr_hit = wr_grant && (s_wr_bank == bank);
-      wire crs_hit = crs_grant && (s_crs_bank == bank);
-      wire fin_hit = fin_grant && (s_fin_bank == bank);
+      wire wr_hit = rst_n && wr_grant && (s_wr_bank == bank);
+      wire crs_hit = rst_n && crs_grant && (s_crs_bank == bank);
+      wire fin_hit = rst_n && fin_grant && (s_fin_bank == bank);
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          ce_reg[bank]   <= 1'b0;
-          we_reg[bank]   <= 1'b0;
-          addr_reg[bank] <= {BANK_ADDR_W{1'b0}};
+          ce_reg[bank] <= 1'b0;
         end else begin
           ce_reg[bank] <= wr_hit || crs_hit || fin_hit;
-          we_reg[bank] <= wr_hit;
-          if (wr_hit) begin
-            addr_reg[bank] <= s_wr_addr;
-          end else if (crs_hit) begin
-            addr_reg[bank] <= s_crs_addr;
-          end else if (fin_hit) begin
-            addr_reg[bank] <= s_fin_addr;
-          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wr_hit) begin
+          we_reg[bank]    <= 1'b1;
+          addr_reg[bank]  <= s_wr_addr;
+          wdata_reg[bank] <= s_wr_data;
+        end else if (crs_hit) begin
+          we_reg[bank]   <= 1'b0;
+          addr_reg[bank] <= s_crs_addr;
+        end else if (fin_hit) begin
+          we_reg[bank]   <= 1'b0;
+          addr_reg[bank] <= s_fin_addr;
         end
       end
 
@@ -108,7 +106,7 @@ module sacq_arb #(
           .ce   (ce_reg[bank] && rst_n),
           .we   (we_reg[bank]),
           .addr (addr_reg[bank]),
-          .wdata(wdata_reg & {BANK_WORD_W{we_reg[bank]}}),
+          .wdata(wdata_reg[bank]),
           .rdata(rdata[bank]),
           .sleep(sleep[bank]),
           .awake(awake[bank])

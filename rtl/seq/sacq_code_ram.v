@@ -60,20 +60,25 @@ module sacq_code_ram #(
   reg  [CODE_WORD_W-1:0] wdata_reg;
   wire [CODE_WORD_W-1:0] rdata;
 
+  wire grant = rs_grant || fin_grant || apb_grant;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ce_reg    <= 1'b0;
-      we_reg    <= 1'b0;
-      addr_reg  <= {ADDR_W{1'b0}};
-      wdata_reg <= {CODE_WORD_W{1'b0}};
+      ce_reg <= 1'b0;
     end else begin
-      ce_reg <= rs_grant || fin_grant || apb_grant;
+      ce_reg <= grant;
+    end
+  end
+
+  // loaded only with a grant, so the RAM inputs hold between accesses
+  always @(posedge clk) begin
+    if (rst_n && grant) begin
       we_reg <= apb_grant && s_apb_write;
       if (rs_grant) begin
         addr_reg <= {s_rs_slot[SLOT_W-1:0], s_rs_word};
       end else if (fin_grant) begin
         addr_reg <= {s_fin_slot[SLOT_W-1:0], s_fin_word};
-      end else if (apb_grant) begin
+      end else begin
         addr_reg <= {s_apb_slot[SLOT_W-1:0], s_apb_word};
       end
       if (apb_grant && s_apb_write) begin
@@ -91,7 +96,7 @@ module sacq_code_ram #(
       .ce   (ce_reg && rst_n),
       .we   (we_reg),
       .addr (addr_reg),
-      .wdata(wdata_reg & {CODE_WORD_W{we_reg}}),
+      .wdata(wdata_reg),
       .rdata(rdata),
       .sleep(sleep),
       .awake(awake)
