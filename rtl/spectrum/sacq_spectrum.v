@@ -156,12 +156,13 @@ module sacq_spectrum (
   endgenerate
 
   // write register
+  wire write_code_next = s_first ? input_code : in_code_reg;
+  wire [BLOCK_W-1:0] write_block_next = s_first ? input_block : in_block_reg;
+
   reg write_valid_reg;
   reg write_last_reg;
   reg write_code_reg;
   reg [BLOCK_W-1:0] write_block_reg;
-  reg [FFT_LOG2-1:0] write_addr_reg;
-  reg [WORD_W-1:0] write_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -174,10 +175,8 @@ module sacq_spectrum (
   always @(posedge clk) begin
     if (sample_taken) begin
       write_last_reg  <= s_last;
-      write_code_reg  <= s_first ? input_code : in_code_reg;
-      write_block_reg <= s_first ? input_block : in_block_reg;
-      write_addr_reg  <= input_bin;
-      write_data_reg  <= {s_re, s_im};
+      write_code_reg  <= write_code_next;
+      write_block_reg <= write_block_next;
     end
   end
 
@@ -295,19 +294,23 @@ module sacq_spectrum (
   wire read_begin = begin_read && (begin_active || (HAS_CODE != 0));
   wire read_last = read_bin_reg == LAST_BIN;
   wire signal_read = read_run_reg && read_active_reg;
+  wire read_run_next = read_begin || (read_run_reg && !read_last);
+  wire read_active_next = read_begin ? begin_active : read_active_reg;
+  wire [BLOCK_W-1:0] read_block_next = read_begin ? begin_block : read_block_reg;
+  wire [FFT_LOG2-1:0] read_bin_next = read_begin ? {FFT_LOG2{1'b0}} : read_bin_reg + 1'b1;
+  wire [FFT_LOG2-1:0] read_addr_next = read_begin ?
+      {{(FFT_LOG2 - ROTATION_W) {begin_rotation[ROTATION_W-1]}}, begin_rotation} :
+      read_addr_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       read_run_reg    <= 1'b0;
       read_active_reg <= 1'b0;
       read_bin_reg    <= {FFT_LOG2{1'b0}};
-    end else if (read_begin) begin
-      read_run_reg    <= 1'b1;
-      read_active_reg <= begin_active;
-      read_bin_reg    <= {FFT_LOG2{1'b0}};
-    end else if (read_run_reg) begin
-      read_run_reg <= !read_last;
-      read_bin_reg <= read_bin_reg + 1'b1;
+    end else if (read_begin || read_run_reg) begin
+      read_run_reg    <= read_run_next;
+      read_active_reg <= read_active_next;
+      read_bin_reg    <= read_bin_next;
     end
   end
 
@@ -315,15 +318,19 @@ module sacq_spectrum (
     if (read_begin) begin
       read_block_reg <= begin_block;
       read_shift_reg <= begin_shift;
-      read_addr_reg  <= {{(FFT_LOG2 - ROTATION_W) {begin_rotation[ROTATION_W-1]}}, begin_rotation};
-    end else if (read_run_reg) begin
-      read_addr_reg <= read_addr_reg + 1'b1;
+    end
+    if (read_begin || read_run_reg) begin
+      read_addr_reg <= read_addr_next;
     end
   end
 
   // spectrum memories
+  // Every RAM has its own access registers, loaded one cycle ahead of its
+  // access and only for it, so its inputs hold while the other RAMs work.
   // Accesses are held off during reset, because the control registers are
   // only cleared by the first reset edge and may start in any state.
+  wire access_open = rst_n && !flush;
+  wire signal_read_next = access_open && read_run_next && read_active_next;
   wire [BANKS*WORD_W-1:0] bank_rdata;
   wire [BANKS-1:0] bank_awake;
   wire [BANKS-1:0] bank_reads;
@@ -331,21 +338,44 @@ module sacq_spectrum (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [BLOCK_W-1:0] BANK_INDEX = bank;
-      wire bank_write = rst_n && write_valid_reg && !write_code_reg &&
-          (write_block_reg == BANK_INDEX);
-      wire bank_read = rst_n && signal_read && (read_block_reg == BANK_INDEX);
+      wire write_next = rst_n && sample_taken && !write_code_next &&
+          (write_block_next == BANK_INDEX);
+      wire read_next = signal_read_next && (read_block_next == BANK_INDEX);
+      reg ce_reg;
+      reg we_reg;
+      reg [FFT_LOG2-1:0] addr_reg;
+      reg [WORD_W-1:0] wdata_reg;
 
-      assign bank_reads[bank] = bank_read;
+      assign bank_reads[bank] = rst_n && signal_read && (read_block_reg == BANK_INDEX);
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          ce_reg <= 1'b0;
+        end else begin
+          ce_reg <= write_next || read_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write_next) begin
+          we_reg    <= 1'b1;
+          addr_reg  <= input_bin;
+          wdata_reg <= {s_re, s_im};
+        end else if (read_next) begin
+          we_reg   <= 1'b0;
+          addr_reg <= read_addr_next;
+        end
+      end
 
       sacq_ram_sp #(
           .DEPTH(FFT_N),
           .WIDTH(WORD_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (bank_write || bank_read),
-          .we   (bank_write),
-          .addr (bank_write ? write_addr_reg : read_addr_reg),
-          .wdata(write_data_reg),
+          .ce   (ce_reg && rst_n),
+          .we   (we_reg),
+          .addr (addr_reg),
+          .wdata(wdata_reg),
           .rdata(bank_rdata[bank*WORD_W+:WORD_W]),
           .sleep(sleep || !bank_enable[bank]),
           .awake(bank_awake[bank])
@@ -358,18 +388,41 @@ module sacq_spectrum (
 
   generate
     if (HAS_CODE != 0) begin : g_code
-      wire code_write = rst_n && write_valid_reg && write_code_reg;
-      wire code_read = rst_n && read_run_reg;
+      wire write_next = rst_n && sample_taken && write_code_next;
+      wire read_next = access_open && read_run_next;
+      reg ce_reg;
+      reg we_reg;
+      reg [FFT_LOG2-1:0] addr_reg;
+      reg [WORD_W-1:0] wdata_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          ce_reg <= 1'b0;
+        end else begin
+          ce_reg <= write_next || read_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write_next) begin
+          we_reg    <= 1'b1;
+          addr_reg  <= input_bin;
+          wdata_reg <= {s_re, s_im};
+        end else if (read_next) begin
+          we_reg   <= 1'b0;
+          addr_reg <= read_bin_next;
+        end
+      end
 
       sacq_ram_sp #(
           .DEPTH(FFT_N),
           .WIDTH(WORD_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (code_write || code_read),
-          .we   (code_write),
-          .addr (code_write ? write_addr_reg : read_bin_reg),
-          .wdata(write_data_reg),
+          .ce   (ce_reg && rst_n),
+          .we   (we_reg),
+          .addr (addr_reg),
+          .wdata(wdata_reg),
           .rdata(code_rdata),
           .sleep(sleep),
           .awake(code_awake)

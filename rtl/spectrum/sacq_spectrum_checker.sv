@@ -5,6 +5,10 @@ module sacq_spectrum_checker (
     busy,
     s_valid,
     s_first,
+    s_last,
+    s_index,
+    s_re,
+    s_im,
     s_tag,
     s_inverse,
     bank_written,
@@ -12,6 +16,13 @@ module sacq_spectrum_checker (
     frame_start,
     frame_active,
     frame_block,
+    frame_rotation,
+    frame_prod_shift,
+    frame_tag,
+    frame_schedule,
+    s_code_re,
+    s_code_im,
+    code_taken,
     m_valid,
     m_first,
     m_last,
@@ -47,6 +58,10 @@ module sacq_spectrum_checker (
   input wire busy;
   input wire s_valid;
   input wire s_first;
+  input wire s_last;
+  input wire [FFT_LOG2-1:0] s_index;
+  input wire [DATA_W-1:0] s_re;
+  input wire [DATA_W-1:0] s_im;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TAG_W-1:0] s_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -56,6 +71,13 @@ module sacq_spectrum_checker (
   input wire frame_start;
   input wire frame_active;
   input wire [BLOCK_W-1:0] frame_block;
+  input wire [3:0] frame_rotation;
+  input wire [SHIFT_W-1:0] frame_prod_shift;
+  input wire [TAG_W-1:0] frame_tag;
+  input wire [SCHEDULE_W-1:0] frame_schedule;
+  input wire [DATA_W-1:0] s_code_re;
+  input wire [DATA_W-1:0] s_code_im;
+  input wire code_taken;
   input wire m_valid;
   input wire m_first;
   input wire m_last;
@@ -166,40 +188,116 @@ module sacq_spectrum_checker (
   assert property (!busy |-> !m_valid && !read_run)
   else $error("activity while busy is low");
 
+  // Operands hold outside their transfers: the transform output outside a
+  // forward sample, the frame fields outside a start, and on lane 1 the
+  // code spectrum outside the cycle that registers it.
+  localparam integer SAMPLE_INPUTS_W = 3 + FFT_LOG2 + 2 * DATA_W + TAG_W;
+  localparam integer FRAME_INPUTS_W = 5 + BLOCK_W + SHIFT_W + TAG_W + SCHEDULE_W;
+
+  wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag, s_inverse};
+  wire [FRAME_INPUTS_W-1:0] frame_inputs = {frame_active, frame_block, frame_rotation, frame_prod_shift,
+      frame_tag, frame_schedule};
+  wire [2*DATA_W-1:0] code_inputs = {s_code_re, s_code_im};
+
+  logic hold_armed;
+
+  // An input that is not held fails in every idle cycle, so only the first
+  // failure of each property is printed.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned sample_failures = 0;
+  int unsigned frame_failures = 0;
+  int unsigned code_failures = 0;
+  /* verilator lint_on PROCASSINIT */
+  logic [SAMPLE_INPUTS_W-1:0] sample_inputs_past;
+  logic [FRAME_INPUTS_W-1:0] frame_inputs_past;
+  logic [2*DATA_W-1:0] code_inputs_past;
+
+  always @(posedge clk) begin
+    hold_armed         <= rst_n && !flush;
+    sample_inputs_past <= sample_inputs;
+    frame_inputs_past  <= frame_inputs;
+    code_inputs_past   <= code_inputs;
+  end
+
+  a_hold_sample :
+  assert property (hold_armed && !s_valid |-> sample_inputs === sample_inputs_past)
+  else begin
+    if (sample_failures == 0) begin
+      $error("transform output moved without a forward sample");
+    end
+    sample_failures++;
+  end
+
+  a_hold_frame :
+  assert property (hold_armed && !frame_start |-> frame_inputs === frame_inputs_past)
+  else begin
+    if (frame_failures == 0) begin
+      $error("frame fields moved without a start");
+    end
+    frame_failures++;
+  end
+
+  a_hold_code :
+  assert property (hold_armed && HAS_CODE == 0 && !code_taken |-> code_inputs === code_inputs_past)
+  else begin
+    if (code_failures == 0) begin
+      $error("code spectrum input moved outside its read");
+    end
+    code_failures++;
+  end
+
+  final begin
+    if (sample_failures + frame_failures + code_failures > 1) begin
+      $display("%m: %0d sample, %0d frame and %0d code hold failures", sample_failures,
+               frame_failures, code_failures);
+    end
+  end
+
 endmodule
 
 bind sacq_spectrum sacq_spectrum_checker #(
     .BANKS   (BANKS),
     .HAS_CODE(HAS_CODE)
 ) u_spectrum_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .flush       (flush),
-    .busy        (busy),
-    .s_valid     (s_valid),
-    .s_first     (s_first),
-    .s_tag       (s_tag),
-    .s_inverse   (s_inverse),
-    .bank_written(bank_written),
-    .code_written(code_written),
-    .frame_start (frame_start),
-    .frame_active(frame_active),
-    .frame_block (frame_block),
-    .m_valid     (m_valid),
-    .m_first     (m_first),
-    .m_last      (m_last),
-    .m_re        (m_re),
-    .m_im        (m_im),
-    .m_tag       (m_tag),
-    .m_inverse   (m_inverse),
-    .m_schedule  (m_schedule),
-    .m_sat       (m_sat),
-    .begin_read  (begin_read),
-    .read_run    (read_run_reg),
-    .read_last   (read_last),
-    .signal_read (signal_read),
-    .read_block  (read_block_reg),
-    .write_valid (write_valid_reg),
-    .write_code  (write_code_reg),
-    .write_block (write_block_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .busy            (busy),
+    .s_valid         (s_valid),
+    .s_first         (s_first),
+    .s_last          (s_last),
+    .s_index         (s_index),
+    .s_re            (s_re),
+    .s_im            (s_im),
+    .s_tag           (s_tag),
+    .s_inverse       (s_inverse),
+    .bank_written    (bank_written),
+    .code_written    (code_written),
+    .frame_start     (frame_start),
+    .frame_active    (frame_active),
+    .frame_block     (frame_block),
+    .frame_rotation  (frame_rotation),
+    .frame_prod_shift(frame_prod_shift),
+    .frame_tag       (frame_tag),
+    .frame_schedule  (frame_schedule),
+    .s_code_re       (s_code_re),
+    .s_code_im       (s_code_im),
+    .code_taken      (data_valid_reg),
+    .m_valid         (m_valid),
+    .m_first         (m_first),
+    .m_last          (m_last),
+    .m_re            (m_re),
+    .m_im            (m_im),
+    .m_tag           (m_tag),
+    .m_inverse       (m_inverse),
+    .m_schedule      (m_schedule),
+    .m_sat           (m_sat),
+    .begin_read      (begin_read),
+    .read_run        (read_run_reg),
+    .read_last       (read_last),
+    .signal_read     (signal_read),
+    .read_block      (read_block_reg),
+    .write_valid     (write_valid_reg),
+    .write_code      (write_code_reg),
+    .write_block     (write_block_reg)
 );
