@@ -146,8 +146,7 @@ module sacq_detector (
     end
   end
 
-  // energy, and the row buffer read for later blocks
-  wire                   read_valid = square_valid_reg & ~square_block0_reg;
+  // energy
   wire [   ENERGY_W-1:0] energy_next = {1'b0, square_re_reg} + {1'b0, square_im_reg};
 
   reg                    energy_valid_reg;
@@ -258,9 +257,13 @@ module sacq_detector (
     end
   end
 
-  // row buffer, written back three cycles after the read (odd, so the
-  // read and the write of a cycle fall in different halves)
-  wire write_valid = cell_valid_reg & ~cell_last_block_reg;
+  // row buffer
+  // Requests go in one cycle ahead of the access, the read of a later block
+  // from the input register and the write-back from the power stage. A cell
+  // is written back three cycles after its read (odd, so the read and the
+  // write of a cycle fall in different halves).
+  wire buffer_read = in_valid_reg & ~in_block0_reg;
+  wire buffer_write = power_valid_reg & ~power_last_block_reg;
   wire buffer_busy;
 
   sacq_row_buffer #(
@@ -273,12 +276,12 @@ module sacq_detector (
       .sleep   (sleep),
       .awake   (awake),
       .busy    (buffer_busy),
-      .rd_valid(read_valid),
-      .rd_index(square_index_reg),
+      .rd_valid(buffer_read),
+      .rd_index(in_index_reg),
       .rd_data (buffer_rdata),
-      .wr_valid(write_valid),
-      .wr_index(cell_index_reg),
-      .wr_data (cell_reg)
+      .wr_valid(buffer_write),
+      .wr_index(power_index_reg),
+      .wr_data (cell_next)
   );
 
   // row sum and saturation over the last block

@@ -7,6 +7,9 @@ module sacq_detector_checker (
     s_first,
     s_last,
     s_index,
+    s_re,
+    s_im,
+    s_tag,
     frame_tag,
     take,
     power_valid,
@@ -40,6 +43,9 @@ module sacq_detector_checker (
   input wire s_first;
   input wire s_last;
   input wire [FFT_LOG2-1:0] s_index;
+  input wire [DATA_W-1:0] s_re;
+  input wire [DATA_W-1:0] s_im;
+  input wire [TAG_W-1:0] s_tag;
   input wire [TAG_W-1:0] frame_tag;
   input wire take;
   input wire power_valid;
@@ -179,10 +185,45 @@ module sacq_detector_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_row_valid |-> m_row_second <= m_row_peak)
   else $error("detector second peak above the peak");
 
+  // Operands hold outside their transfers, the transform output outside an
+  // inverse sample.
+  localparam integer SAMPLE_INPUTS_W = 2 + FFT_LOG2 + 2 * DATA_W + TAG_W;
+
+  wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag};
+  logic hold_armed;
+
+  // An input that is not held fails in every idle cycle, so only the first
+  // hold failure is printed.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned hold_failures = 0;
+  /* verilator lint_on PROCASSINIT */
+  logic [SAMPLE_INPUTS_W-1:0] sample_inputs_past;
+
+  always @(posedge clk) begin
+    hold_armed         <= rst_n && !flush;
+    sample_inputs_past <= sample_inputs;
+  end
+
+  a_hold_sample :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      hold_armed && !s_valid |-> sample_inputs === sample_inputs_past)
+  else begin
+    if (hold_failures == 0) begin
+      $error("transform output moved without an inverse sample");
+    end
+    hold_failures++;
+  end
+
   // flush
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !busy)
   else $error("detector busy after a flush");
+
+  final begin
+    if (hold_failures > 1) begin
+      $display("%m: %0d input hold failures", hold_failures);
+    end
+  end
 
 endmodule
 
@@ -195,6 +236,9 @@ bind sacq_detector sacq_detector_checker u_detector_checker (
     .s_first         (s_first),
     .s_last          (s_last),
     .s_index         (s_index),
+    .s_re            (s_re),
+    .s_im            (s_im),
+    .s_tag           (s_tag),
     .frame_tag       (frame_tag),
     .take            (take),
     .power_valid     (power_valid_reg),
@@ -204,10 +248,10 @@ bind sacq_detector sacq_detector_checker u_detector_checker (
     .final_cell      (final_cell),
     .sum_base        (sum_base),
     .cell_value      (cell_reg),
-    .read_valid      (read_valid),
-    .read_half       (square_index_reg[0]),
-    .write_valid     (write_valid),
-    .write_half      (cell_index_reg[0]),
+    .read_valid      (buffer_read),
+    .read_half       (in_index_reg[0]),
+    .write_valid     (buffer_write),
+    .write_half      (power_index_reg[0]),
     .skid_valid      (u_row_buffer.skid_valid_reg),
     .list_valid      (list_valid),
     .list_value      (list_value),

@@ -20,38 +20,34 @@ module sacq_row_buffer #(
   localparam HALF_ADDR_W = INDEX_W - 1;
   localparam HALF_DEPTH = 1 << HALF_ADDR_W;
 
-  // A write that meets a read of its half waits one cycle in that half's
-  // skid register. Within a frame the halves alternate, so this only happens
-  // when a frame starts one cycle after the previous one ended.
+  // Requests are registered into each half's access registers, so a half
+  // is accessed one cycle after its request and its inputs hold between
+  // accesses. A write that meets a read of its half waits one cycle in that
+  // half's skid register. Within a frame the halves alternate, so this only
+  // happens when a frame starts one cycle after the previous one ended.
   reg  [     HALVES-1:0] skid_valid_reg;
   reg  [HALF_ADDR_W-1:0] skid_addr_reg  [0:HALVES-1];
   reg  [      WIDTH-1:0] skid_data_reg  [0:HALVES-1];
+  reg  [     HALVES-1:0] ce_reg;
+  reg  [     HALVES-1:0] we_reg;
+  reg  [HALF_ADDR_W-1:0] addr_reg       [0:HALVES-1];
+  reg  [      WIDTH-1:0] wdata_reg      [0:HALVES-1];
   wire [     HALVES-1:0] half_read;
   wire [     HALVES-1:0] half_write;
   wire [     HALVES-1:0] half_skid_load;
   wire [     HALVES-1:0] half_awake;
   wire [      WIDTH-1:0] half_rdata     [0:HALVES-1];
 
+  wire open = rst_n & ~flush;
+
   genvar half;
   generate
     for (half = 0; half < HALVES; half = half + 1) begin : g_half
       localparam HALF_BIT = half;
 
-      wire                   ram_ce;
-      wire                   ram_we;
-      wire [HALF_ADDR_W-1:0] ram_addr;
-      wire [      WIDTH-1:0] ram_wdata;
-
-      assign half_read[half] = rd_valid & (rd_index[0] == HALF_BIT[0]);
-      assign half_write[half] = wr_valid & (wr_index[0] == HALF_BIT[0]);
+      assign half_read[half] = open & rd_valid & (rd_index[0] == HALF_BIT[0]);
+      assign half_write[half] = open & wr_valid & (wr_index[0] == HALF_BIT[0]);
       assign half_skid_load[half] = half_write[half] & (half_read[half] | skid_valid_reg[half]);
-
-      // the request registers hold random values until the first reset edge
-      assign ram_ce = rst_n & (half_read[half] | half_write[half] | skid_valid_reg[half]);
-      assign ram_we = ~half_read[half];
-      assign ram_addr = half_read[half] ? rd_index[INDEX_W-1:1] :
-          skid_valid_reg[half] ? skid_addr_reg[half] : wr_index[INDEX_W-1:1];
-      assign ram_wdata = skid_valid_reg[half] ? skid_data_reg[half] : wr_data;
 
       // skid register
       always @(posedge clk) begin
@@ -69,15 +65,40 @@ module sacq_row_buffer #(
         end
       end
 
+      // access registers, read first, then the skid, then a new write
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          ce_reg[half] <= 1'b0;
+        end else begin
+          ce_reg[half] <= half_read[half] | half_write[half] | skid_valid_reg[half];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (half_read[half]) begin
+          we_reg[half]   <= 1'b0;
+          addr_reg[half] <= rd_index[INDEX_W-1:1];
+        end else if (open && skid_valid_reg[half]) begin
+          we_reg[half]    <= 1'b1;
+          addr_reg[half]  <= skid_addr_reg[half];
+          wdata_reg[half] <= skid_data_reg[half];
+        end else if (half_write[half]) begin
+          we_reg[half]    <= 1'b1;
+          addr_reg[half]  <= wr_index[INDEX_W-1:1];
+          wdata_reg[half] <= wr_data;
+        end
+      end
+
+      // the access registers hold random values until the first reset edge
       sacq_ram_sp #(
           .DEPTH(HALF_DEPTH),
           .WIDTH(WIDTH)
       ) u_ram (
           .clk  (clk),
-          .ce   (ram_ce),
-          .we   (ram_we),
-          .addr (ram_addr),
-          .wdata(ram_wdata),
+          .ce   (ce_reg[half] & rst_n),
+          .we   (we_reg[half]),
+          .addr (addr_reg[half]),
+          .wdata(wdata_reg[half]),
           .rdata(half_rdata[half]),
           .sleep(sleep),
           .awake(half_awake[half])
@@ -86,21 +107,22 @@ module sacq_row_buffer #(
   endgenerate
 
   // read data select
-  reg read_pending_reg;
-  reg read_half_reg;
-  reg read_half_late_reg;
+  wire read_access = |(ce_reg & ~we_reg);
+  reg  read_pending_reg;
+  reg  read_half_reg;
+  reg  read_half_late_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_pending_reg <= 1'b0;
     end else begin
-      read_pending_reg <= rd_valid;
+      read_pending_reg <= read_access;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_valid) begin
-      read_half_reg <= rd_index[0];
+    if (read_access) begin
+      read_half_reg <= ce_reg[1] & ~we_reg[1];
     end
     if (read_pending_reg) begin
       read_half_late_reg <= read_half_reg;
@@ -109,6 +131,6 @@ module sacq_row_buffer #(
 
   assign rd_data = read_half_late_reg ? half_rdata[1] : half_rdata[0];
   assign awake   = &half_awake;
-  assign busy    = |skid_valid_reg;
+  assign busy    = |(skid_valid_reg | ce_reg);
 
 endmodule
