@@ -30,6 +30,9 @@ module sacq_capture_checker #(
     input wire             fe_overflow,
     input wire [     63:0] fe_start_count,
     input wire             fe_word_valid,
+    input wire [     31:0] fe_word,
+    input wire             core_word_valid,
+    input wire [     31:0] core_word,
     input wire             core_enable,
     input wire             fe_enable,
     input wire             force_core,
@@ -159,6 +162,22 @@ module sacq_capture_checker #(
       m_wr_valid && m_wr_addr == LAST_ADDR |-> m_wr_data[127:96] == 32'd0)
   else $error("last bank word has samples past 16,368");
 
+  // Operands hold outside their transfers: the front-end word into the fifo,
+  // the fifo word into the core half, and the bank write.
+  a_fe_word_hold :
+  assert property (@(posedge fe_clk) disable iff (fe_off) !fe_word_valid |-> fe_word === $past(fe_word))
+  else $error("front-end fifo word moved without a write");
+
+  a_core_word_hold :
+  assert property (@(posedge clk) disable iff (core_off)
+      !core_word_valid |-> core_word === $past(core_word))
+  else $error("fifo output word moved while empty");
+
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (reset_off)
+      !m_wr_valid |-> {m_wr_bank, m_wr_addr, m_wr_data} === $past({m_wr_bank, m_wr_addr, m_wr_data}))
+  else $error("bank write fields moved without a write");
+
   // results
   a_one_end :
   assert property (@(posedge clk) disable iff (reset_off) $onehot0({cap_done, cap_overflow, cap_fe_reset}))
@@ -253,6 +272,9 @@ bind sacq_capture sacq_capture_checker #(
     .fe_overflow    (fe_overflow),
     .fe_start_count (fe_start_count),
     .fe_word_valid  (fe_word_valid),
+    .fe_word        (fe_word),
+    .core_word_valid(core_word_valid),
+    .core_word      (core_word),
     .core_enable    (core_enable),
     .fe_enable      (fe_enable),
     .force_core     (force_core),

@@ -106,8 +106,13 @@ module sacq_async_fifo #(
     end
   end
 
+  // While the fifo is empty the output shows the last word popped, so m_data
+  // holds between words. The writer reaches that slot again only after
+  // filling every other one, which the read side sees long before.
+  wire [ADDR_W-1:0] rd_index = rd_bin_reg[ADDR_W-1:0] - {{(ADDR_W - 1) {1'b0}}, !m_valid};
+
   assign m_valid  = (wr_gray_sync != rd_gray_reg);
-  assign m_data   = mem[rd_bin_reg[ADDR_W-1:0]];
+  assign m_data   = mem[rd_index];
   assign rd_level = wr_bin_sync - rd_bin_reg;
 
 endmodule
