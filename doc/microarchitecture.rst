@@ -61,6 +61,34 @@ Conventions
 
 Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion. A unit with RAMs has a ``sleep`` input and an ``awake`` output, and must not be given work while ``awake`` is low. Descriptors (``m_tag``, ``m_inverse``, ``m_schedule``) are valid with every sample of a frame.
 
+Operands are held while they carry nothing. The address, data and enable inputs of every RAM and the data inputs of the gated units keep their value in every cycle without a transfer on them, so idle logic and idle RAM pins do not toggle. A value may change only in a cycle that carries a transfer, and it then stays until the next one. A sender meets it by loading its output registers only with a transfer, and a RAM user by giving each RAM its own access registers, loaded only for that RAM's accesses, so that RAMs never share a moving address or data register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Transfer
+   * - RAM ``addr`` and ``we`` (``sacq_ram_sp``)
+     - ``ce``
+   * - RAM ``wdata``
+     - ``ce`` and ``we``
+   * - Transform output at the spectrum unit (``s_*``)
+     - ``s_valid`` (forward samples)
+   * - Inverse frame fields at the spectrum unit (``frame_*``)
+     - ``frame_start``
+   * - Code spectrum at the lane 1 spectrum unit (``s_code_re``, ``s_code_im``)
+     - The cycle in which lane 1 registers its own signal read data
+   * - Transform output at the detector (``s_*``)
+     - ``s_valid`` (inverse samples)
+   * - Front-end word into the capture FIFO
+     - FIFO write valid
+   * - FIFO word into the capture core half
+     - FIFO ``m_valid``
+   * - Capture bank writes (``m_wr_bank``, ``m_wr_addr``, ``m_wr_data``)
+     - ``m_wr_valid``
+
+The front-end sample pin is outside the rule, because the front end drives a new sample in every ``fe_clk`` cycle. The checkers sample each port on its unit's own clock, so a change while that clock is stopped is seen at its next edge. The RAM checker has no reset and checks every cycle, and the unit checkers skip the first cycle after a reset or a flush of their unit.
+
 Frame issue
 -----------
 
@@ -299,7 +327,7 @@ Memories
      - 2 sets
      - 1,024, 512 and 256 words as double-width single-port RAMs, the rest in flops
 
-Every RAM sits behind ``sacq_ram_sp``, which keeps arrays of up to 4,096 bits in flops, maps larger ones onto the ASAP7 fakeram macros, registers the read data (read latency 2), and has a retention sleep input with a wake-up delay.
+Every RAM sits behind ``sacq_ram_sp``, which keeps arrays of up to 4,096 bits in flops, maps larger ones onto the ASAP7 fakeram macros, registers the read data (read latency 2), and has a retention sleep input with a wake-up delay. A single macro takes the held inputs as they are. Where the array is tiled, the inputs of a tile are forced to zero while the held address selects another tile.
 
 Budgets
 -------
