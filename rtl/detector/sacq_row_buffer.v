@@ -38,15 +38,15 @@ module sacq_row_buffer #(
   wire [     HALVES-1:0] half_awake;
   wire [      WIDTH-1:0] half_rdata     [0:HALVES-1];
 
-  wire open = rst_n & ~flush;
+  wire request_open = rst_n & ~flush;
 
   genvar half;
   generate
     for (half = 0; half < HALVES; half = half + 1) begin : g_half
       localparam HALF_BIT = half;
 
-      assign half_read[half] = open & rd_valid & (rd_index[0] == HALF_BIT[0]);
-      assign half_write[half] = open & wr_valid & (wr_index[0] == HALF_BIT[0]);
+      assign half_read[half] = request_open & rd_valid & (rd_index[0] == HALF_BIT[0]);
+      assign half_write[half] = request_open & wr_valid & (wr_index[0] == HALF_BIT[0]);
       assign half_skid_load[half] = half_write[half] & (half_read[half] | skid_valid_reg[half]);
 
       // skid register
@@ -78,7 +78,7 @@ module sacq_row_buffer #(
         if (half_read[half]) begin
           we_reg[half]   <= 1'b0;
           addr_reg[half] <= rd_index[INDEX_W-1:1];
-        end else if (open && skid_valid_reg[half]) begin
+        end else if (request_open && skid_valid_reg[half]) begin
           we_reg[half]    <= 1'b1;
           addr_reg[half]  <= skid_addr_reg[half];
           wdata_reg[half] <= skid_data_reg[half];
