@@ -51,6 +51,7 @@ module sacq_spectrum_checker (
 
   localparam integer BLOCK_W = 4;
   localparam integer TYPE_W = 2;
+  localparam integer ROTATION_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -71,7 +72,7 @@ module sacq_spectrum_checker (
   input wire frame_start;
   input wire frame_active;
   input wire [BLOCK_W-1:0] frame_block;
-  input wire [3:0] frame_rotation;
+  input wire [ROTATION_W-1:0] frame_rotation;
   input wire [SHIFT_W-1:0] frame_prod_shift;
   input wire [TAG_W-1:0] frame_tag;
   input wire [SCHEDULE_W-1:0] frame_schedule;
@@ -192,7 +193,7 @@ module sacq_spectrum_checker (
   // forward sample, the frame fields outside a start, and on lane 1 the
   // code spectrum outside the cycle that registers it.
   localparam integer SAMPLE_INPUTS_W = 3 + FFT_LOG2 + 2 * DATA_W + TAG_W;
-  localparam integer FRAME_INPUTS_W = 5 + BLOCK_W + SHIFT_W + TAG_W + SCHEDULE_W;
+  localparam integer FRAME_INPUTS_W = 1 + BLOCK_W + ROTATION_W + SHIFT_W + TAG_W + SCHEDULE_W;
 
   wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag, s_inverse};
   wire [FRAME_INPUTS_W-1:0] frame_inputs = {frame_active, frame_block, frame_rotation, frame_prod_shift,
