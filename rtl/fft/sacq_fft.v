@@ -52,7 +52,7 @@ module sacq_fft (
   localparam integer PAIRS = 5;
   localparam integer INPUT_LATENCY = 1;
   localparam integer BUTTERFLY_LATENCY = 1;
-  localparam integer TWIDDLE_LATENCY = 6;
+  localparam integer TWIDDLE_LATENCY = 7;
   localparam integer OUTPUT_LATENCY = 1;
   localparam integer PIPELINE_LATENCY = INPUT_LATENCY + (FFT_N - 1) +
       FFT_LOG2 * BUTTERFLY_LATENCY + PAIRS * TWIDDLE_LATENCY + OUTPUT_LATENCY;

@@ -42,8 +42,7 @@ module sacq_fft_twiddle #(
   localparam integer OCTANT_LOG2 = FFT_LOG2 - 3;
   localparam integer ROM_INDEX_W = OCTANT_LOG2 + 1;
   localparam integer MAGNITUDE_W = TWIDDLE_W - 1;
-  localparam integer PRODUCT_W = DATA_W + TWIDDLE_W;
-  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer SUM_W = DATA_W + TWIDDLE_W + 1;
   localparam integer PRODUCT_SHIFT = TWIDDLE_W - 2;
   localparam integer ROUNDED_W = SUM_W - PRODUCT_SHIFT;
   localparam integer OCTANT_STEPS = 1 << OCTANT_LOG2;
@@ -94,7 +93,7 @@ module sacq_fft_twiddle #(
   wire negate_im = ~octant[2];
 
   // pipeline controls
-  localparam integer STAGES = 5;
+  localparam integer STAGES = 6;
 
   reg [STAGES-1:0] valid_reg;
   reg [STAGES-1:0] first_reg;
@@ -132,7 +131,7 @@ module sacq_fft_twiddle #(
     end
   end
 
-  // stage 2: twiddle
+  // stage 2: twiddle magnitudes
   wire [MAGNITUDE_W-1:0] cos_magnitude;
   wire [MAGNITUDE_W-1:0] sin_magnitude;
 
@@ -142,95 +141,121 @@ module sacq_fft_twiddle #(
       .sin_magnitude(sin_magnitude)
   );
 
-  wire [TWIDDLE_W-1:0] magnitude_re = {1'b0, swap_reg ? sin_magnitude : cos_magnitude};
-  wire [TWIDDLE_W-1:0] magnitude_im = {1'b0, swap_reg ? cos_magnitude : sin_magnitude};
-
-  reg  [TWIDDLE_W-1:0] twiddle_re_reg;
-  reg  [TWIDDLE_W-1:0] twiddle_im_reg;
-  reg  [COMPLEX_W-1:0] sample2_reg;
+  reg [TWIDDLE_W-1:0] magnitude_re_reg;
+  reg [TWIDDLE_W-1:0] magnitude_im_reg;
+  reg                 sign_re_reg;
+  reg                 sign_im_reg;
+  reg [COMPLEX_W-1:0] sample2_reg;
 
   always @(posedge clk) begin
     if (valid_reg[0]) begin
-      twiddle_re_reg <= negate_re_reg ? -magnitude_re : magnitude_re;
-      twiddle_im_reg <= negate_im_reg ? -magnitude_im : magnitude_im;
-      sample2_reg    <= sample1_reg;
+      magnitude_re_reg <= {1'b0, swap_reg ? sin_magnitude : cos_magnitude};
+      magnitude_im_reg <= {1'b0, swap_reg ? cos_magnitude : sin_magnitude};
+      sign_re_reg      <= negate_re_reg;
+      sign_im_reg      <= negate_im_reg;
+      sample2_reg      <= sample1_reg;
     end
   end
 
-  // stage 3: partial products, each twiddle split into a signed high part
-  // and an unsigned low part so that one multiply fits the cycle
-  localparam integer LOW_W = 9;
-  localparam integer HIGH_W = TWIDDLE_W - LOW_W;
-  localparam integer LOW_PRODUCT_W = DATA_W + LOW_W + 1;
-  localparam integer HIGH_PRODUCT_W = DATA_W + HIGH_W;
+  // Stage 3: signs and operand sums. The product takes three multiplies,
+  // re = c(a + b) - b(c + d) and im = c(a + b) + a(d - c), so that each
+  // operand register feeds one multiply, and |c| + |d| < 2^16 keeps the
+  // twiddle sums in TWIDDLE_W. A negated magnitude is its ones' complement
+  // plus a carry, which leaves each sum one carry network.
+  localparam integer OPERAND_W = DATA_W + 1;
 
-  wire signed [DATA_W-1:0] a = $signed(sample2_reg[COMPLEX_W-1:DATA_W]);
-  wire signed [DATA_W-1:0] b = $signed(sample2_reg[DATA_W-1:0]);
-  wire signed [HIGH_W-1:0] c_high = $signed(twiddle_re_reg[TWIDDLE_W-1:LOW_W]);
-  wire signed [HIGH_W-1:0] d_high = $signed(twiddle_im_reg[TWIDDLE_W-1:LOW_W]);
-  wire signed [LOW_W:0] c_low = $signed({1'b0, twiddle_re_reg[LOW_W-1:0]});
-  wire signed [LOW_W:0] d_low = $signed({1'b0, twiddle_im_reg[LOW_W-1:0]});
+  wire signed [   DATA_W-1:0] a = $signed(sample2_reg[COMPLEX_W-1:DATA_W]);
+  wire signed [   DATA_W-1:0] b = $signed(sample2_reg[DATA_W-1:0]);
+  wire        [TWIDDLE_W-1:0] c_ones = magnitude_re_reg ^ {TWIDDLE_W{sign_re_reg}};
+  wire        [TWIDDLE_W-1:0] d_ones = magnitude_im_reg ^ {TWIDDLE_W{sign_im_reg}};
+  wire        [TWIDDLE_W-1:0] c_carry = {{(TWIDDLE_W - 1) {1'b0}}, sign_re_reg};
+  wire        [TWIDDLE_W-1:0] d_carry = {{(TWIDDLE_W - 1) {1'b0}}, sign_im_reg};
+  wire        [TWIDDLE_W-1:0] minus_c_carry = {{(TWIDDLE_W - 1) {1'b0}}, ~sign_re_reg};
 
-  reg signed [HIGH_PRODUCT_W-1:0] ac_high_reg;
-  reg signed [HIGH_PRODUCT_W-1:0] bd_high_reg;
-  reg signed [HIGH_PRODUCT_W-1:0] ad_high_reg;
-  reg signed [HIGH_PRODUCT_W-1:0] bc_high_reg;
-  reg signed [LOW_PRODUCT_W-1:0] ac_low_reg;
-  reg signed [LOW_PRODUCT_W-1:0] bd_low_reg;
-  reg signed [LOW_PRODUCT_W-1:0] ad_low_reg;
-  reg signed [LOW_PRODUCT_W-1:0] bc_low_reg;
+  reg signed  [OPERAND_W-1:0] sample_sum_reg;
+  reg signed  [OPERAND_W-1:0] sample_a_reg;
+  reg signed  [OPERAND_W-1:0] sample_b_reg;
+  reg         [TWIDDLE_W-1:0] twiddle_c_reg;
+  reg         [TWIDDLE_W-1:0] twiddle_sum_reg;
+  reg         [TWIDDLE_W-1:0] twiddle_diff_reg;
 
   always @(posedge clk) begin
     if (valid_reg[1]) begin
-      ac_high_reg <= a * c_high;
-      bd_high_reg <= b * d_high;
-      ad_high_reg <= a * d_high;
-      bc_high_reg <= b * c_high;
-      ac_low_reg  <= a * c_low;
-      bd_low_reg  <= b * d_low;
-      ad_low_reg  <= a * d_low;
-      bc_low_reg  <= b * c_low;
+      sample_sum_reg   <= a + b;
+      sample_a_reg     <= {a[DATA_W-1], a};
+      sample_b_reg     <= {b[DATA_W-1], b};
+      twiddle_c_reg    <= c_ones + c_carry;
+      twiddle_sum_reg  <= c_ones + d_ones + c_carry + d_carry;
+      twiddle_diff_reg <= d_ones + ~c_ones + d_carry + minus_c_carry;
     end
   end
 
-  // stage 4: products
-  localparam integer LOW_PAD = PRODUCT_W - LOW_PRODUCT_W;
+  // stage 4: partial products, each twiddle operand split into a signed high
+  // part and an unsigned low part so that one multiply fits the cycle
+  localparam integer LOW_W = 9;
+  localparam integer HIGH_W = TWIDDLE_W - LOW_W;
+  localparam integer LOW_PRODUCT_W = OPERAND_W + LOW_W + 1;
+  localparam integer HIGH_PRODUCT_W = OPERAND_W + HIGH_W;
 
-  wire [PRODUCT_W-1:0] ac_high = {ac_high_reg, {LOW_W{1'b0}}};
-  wire [PRODUCT_W-1:0] bd_high = {bd_high_reg, {LOW_W{1'b0}}};
-  wire [PRODUCT_W-1:0] ad_high = {ad_high_reg, {LOW_W{1'b0}}};
-  wire [PRODUCT_W-1:0] bc_high = {bc_high_reg, {LOW_W{1'b0}}};
-  wire [PRODUCT_W-1:0] ac_low = {{LOW_PAD{ac_low_reg[LOW_PRODUCT_W-1]}}, ac_low_reg};
-  wire [PRODUCT_W-1:0] bd_low = {{LOW_PAD{bd_low_reg[LOW_PRODUCT_W-1]}}, bd_low_reg};
-  wire [PRODUCT_W-1:0] ad_low = {{LOW_PAD{ad_low_reg[LOW_PRODUCT_W-1]}}, ad_low_reg};
-  wire [PRODUCT_W-1:0] bc_low = {{LOW_PAD{bc_low_reg[LOW_PRODUCT_W-1]}}, bc_low_reg};
+  wire signed [HIGH_W-1:0] c_high = twiddle_c_reg[TWIDDLE_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] sum_high = twiddle_sum_reg[TWIDDLE_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] diff_high = twiddle_diff_reg[TWIDDLE_W-1:LOW_W];
+  wire signed [   LOW_W:0] c_low = $signed({1'b0, twiddle_c_reg[LOW_W-1:0]});
+  wire signed [   LOW_W:0] sum_low = $signed({1'b0, twiddle_sum_reg[LOW_W-1:0]});
+  wire signed [   LOW_W:0] diff_low = $signed({1'b0, twiddle_diff_reg[LOW_W-1:0]});
 
-  reg signed [PRODUCT_W-1:0] ac_reg;
-  reg signed [PRODUCT_W-1:0] bd_reg;
-  reg signed [PRODUCT_W-1:0] ad_reg;
-  reg signed [PRODUCT_W-1:0] bc_reg;
+  reg signed [HIGH_PRODUCT_W-1:0] common_high_reg;
+  reg signed [HIGH_PRODUCT_W-1:0] re_high_reg;
+  reg signed [HIGH_PRODUCT_W-1:0] im_high_reg;
+  reg signed [ LOW_PRODUCT_W-1:0] common_low_reg;
+  reg signed [ LOW_PRODUCT_W-1:0] re_low_reg;
+  reg signed [ LOW_PRODUCT_W-1:0] im_low_reg;
 
   always @(posedge clk) begin
     if (valid_reg[2]) begin
-      ac_reg <= ac_high + ac_low;
-      bd_reg <= bd_high + bd_low;
-      ad_reg <= ad_high + ad_low;
-      bc_reg <= bc_high + bc_low;
+      common_high_reg <= sample_sum_reg * c_high;
+      re_high_reg     <= sample_b_reg * sum_high;
+      im_high_reg     <= sample_a_reg * diff_high;
+      common_low_reg  <= sample_sum_reg * c_low;
+      re_low_reg      <= sample_b_reg * sum_low;
+      im_low_reg      <= sample_a_reg * diff_low;
     end
   end
 
-  // stage 5: sums
+  // stage 5: products c(a + b), b(c + d) and a(d - c)
+  localparam integer LOW_PAD = SUM_W - LOW_PRODUCT_W;
+
+  wire [SUM_W-1:0] common_high = {common_high_reg, {LOW_W{1'b0}}};
+  wire [SUM_W-1:0] re_high = {re_high_reg, {LOW_W{1'b0}}};
+  wire [SUM_W-1:0] im_high = {im_high_reg, {LOW_W{1'b0}}};
+  wire [SUM_W-1:0] common_low = {{LOW_PAD{common_low_reg[LOW_PRODUCT_W-1]}}, common_low_reg};
+  wire [SUM_W-1:0] re_low = {{LOW_PAD{re_low_reg[LOW_PRODUCT_W-1]}}, re_low_reg};
+  wire [SUM_W-1:0] im_low = {{LOW_PAD{im_low_reg[LOW_PRODUCT_W-1]}}, im_low_reg};
+
+  reg  [SUM_W-1:0] common_reg;
+  reg  [SUM_W-1:0] re_product_reg;
+  reg  [SUM_W-1:0] im_product_reg;
+
+  always @(posedge clk) begin
+    if (valid_reg[3]) begin
+      common_reg     <= common_high + common_low;
+      re_product_reg <= re_high + re_low;
+      im_product_reg <= im_high + im_low;
+    end
+  end
+
+  // stage 6: sums, ac - bd and ad + bc
   reg [SUM_W-1:0] sum_re_reg;
   reg [SUM_W-1:0] sum_im_reg;
 
   always @(posedge clk) begin
-    if (valid_reg[3]) begin
-      sum_re_reg <= {ac_reg[PRODUCT_W-1], ac_reg} - {bd_reg[PRODUCT_W-1], bd_reg};
-      sum_im_reg <= {ad_reg[PRODUCT_W-1], ad_reg} + {bc_reg[PRODUCT_W-1], bc_reg};
+    if (valid_reg[4]) begin
+      sum_re_reg <= common_reg - re_product_reg;
+      sum_im_reg <= common_reg + im_product_reg;
     end
   end
 
-  // stage 6: round, shift and clip
+  // stage 7: round, shift and clip
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] round_re = sum_re_reg + PRODUCT_HALF;
   wire [SUM_W-1:0] round_im = sum_im_reg + PRODUCT_HALF;
@@ -248,14 +273,14 @@ module sacq_fft_twiddle #(
   wire clipped = ~(fits_re & fits_im);
 
   // saturation of the frame
-  wire output_last = valid_reg[4] & last_reg[4];
+  wire output_last = valid_reg[5] & last_reg[5];
   reg sat_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       sat_reg <= 1'b0;
-    end else if (valid_reg[4]) begin
-      sat_reg <= ~last_reg[4] & (sat_reg | clipped);
+    end else if (valid_reg[5]) begin
+      sat_reg <= ~last_reg[5] & (sat_reg | clipped);
     end
   end
 
@@ -273,15 +298,15 @@ module sacq_fft_twiddle #(
       m_last_reg  <= 1'b0;
       m_sat_reg   <= 1'b0;
     end else begin
-      m_valid_reg <= valid_reg[4];
-      m_first_reg <= valid_reg[4] & first_reg[4];
+      m_valid_reg <= valid_reg[5];
+      m_first_reg <= valid_reg[5] & first_reg[5];
       m_last_reg  <= output_last;
-      m_sat_reg   <= output_last & (sat_reg | clipped | upstream_sat_reg[4]);
+      m_sat_reg   <= output_last & (sat_reg | clipped | upstream_sat_reg[5]);
     end
   end
 
   always @(posedge clk) begin
-    if (valid_reg[4]) begin
+    if (valid_reg[5]) begin
       m_sample_reg <= {clip_re, clip_im};
     end
   end

@@ -31,7 +31,7 @@ localparam integer FFT_LOG2 = 11;
 localparam integer DATA_W = 16;
 localparam integer TWIDDLE_W = 17;
 localparam integer SCHEDULE_W = 11;
-localparam integer FFT_LATENCY = 2090;
+localparam integer FFT_LATENCY = 2095;
 
 // resampler and producers
 localparam integer RESAMPLE_NUM = 1023;
