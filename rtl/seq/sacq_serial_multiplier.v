@@ -14,7 +14,10 @@ module sacq_serial_multiplier #(
 );
 
   // One 16 x 16 digit product per cycle, summed column by column so the
-  // accumulator stays near 36 bits instead of the full product width.
+  // accumulator stays near 36 bits instead of the full product width. The
+  // sum that takes a column's last digit product writes its low digit to the
+  // product and keeps the rest as the next column's carry, so no select sits
+  // before the adder.
   localparam integer DIGIT_W = 16;
   localparam integer A_DIGITS = (A_W + DIGIT_W - 1) / DIGIT_W;
   localparam integer B_DIGITS = (B_W + DIGIT_W - 1) / DIGIT_W;
@@ -48,15 +51,12 @@ module sacq_serial_multiplier #(
   reg  [INDEX_W-1:0] column_reg;
   reg  [INDEX_W-1:0] index_reg;
   wire [INDEX_W-1:0] column_step = column_reg + 1'b1;
-  wire [INDEX_W-1:0] low_index;
   wire [INDEX_W-1:0] high_index;
   wire [INDEX_W-1:0] low_index_step;
   wire [INDEX_W-1:0] b_index = column_reg - index_reg;
-  wire               column_first = (index_reg == low_index);
   wire               column_last = (index_reg == high_index);
   wire               walk_end = column_last && (column_reg == COLUMN_LAST);
 
-  assign low_index = (column_reg >= B_LAST) ? column_reg - B_LAST : {INDEX_W{1'b0}};
   assign high_index = (column_reg < A_LAST) ? column_reg : A_LAST;
   assign low_index_step = (column_step >= B_LAST) ? column_step - B_LAST : {INDEX_W{1'b0}};
 
@@ -103,7 +103,6 @@ module sacq_serial_multiplier #(
   end
 
   reg               select_valid_reg;
-  reg               select_first_reg;
   reg               select_last_reg;
   reg               select_end_reg;
   reg [INDEX_W-1:0] select_column_reg;
@@ -120,7 +119,6 @@ module sacq_serial_multiplier #(
 
   always @(posedge clk) begin
     if (issue_reg) begin
-      select_first_reg  <= column_first;
       select_last_reg   <= column_last;
       select_end_reg    <= walk_end;
       select_column_reg <= column_reg;
@@ -131,7 +129,6 @@ module sacq_serial_multiplier #(
 
   // digit product
   reg                 partial_valid_reg;
-  reg                 partial_first_reg;
   reg                 partial_last_reg;
   reg                 partial_end_reg;
   reg [  INDEX_W-1:0] partial_column_reg;
@@ -147,7 +144,6 @@ module sacq_serial_multiplier #(
 
   always @(posedge clk) begin
     if (select_valid_reg) begin
-      partial_first_reg  <= select_first_reg;
       partial_last_reg   <= select_last_reg;
       partial_end_reg    <= select_end_reg;
       partial_column_reg <= select_column_reg;
@@ -155,57 +151,48 @@ module sacq_serial_multiplier #(
     end
   end
 
-  // column sums; a new column starts from the previous column's carry,
-  // which is the running sum shifted down by one digit
-  reg  [COLUMN_W-1:0] column_sum_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [WIDE_P_W-1:0] product_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [COLUMN_W-1:0] column_carry = {{DIGIT_W{1'b0}}, column_sum_reg[COLUMN_W-1:DIGIT_W]};
-  wire [COLUMN_W-1:0] column_base = partial_first_reg ? column_carry : column_sum_reg;
+  // column sums
+  reg [COLUMN_W-1:0] column_sum_reg;
+  wire [COLUMN_W-1:0] column_total = column_sum_reg + {{(COLUMN_W - 2 * DIGIT_W) {1'b0}}, partial_reg};
+  wire [COLUMN_W-1:0] column_carry = {{DIGIT_W{1'b0}}, column_total[COLUMN_W-1:DIGIT_W]};
 
   always @(posedge clk) begin
     if (start) begin
       column_sum_reg <= {COLUMN_W{1'b0}};
     end else if (partial_valid_reg) begin
-      column_sum_reg <= column_base + {{(COLUMN_W - 2 * DIGIT_W) {1'b0}}, partial_reg};
+      column_sum_reg <= partial_last_reg ? column_carry : column_total;
     end
   end
 
-  // digit write, one cycle after the column's last partial product
-  reg               write_valid_reg;
-  reg               write_end_reg;
-  reg [INDEX_W-1:0] write_column_reg;
-  reg               done_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      write_valid_reg <= 1'b0;
-      write_end_reg   <= 1'b0;
-      done_reg        <= 1'b0;
-    end else begin
-      write_valid_reg <= partial_valid_reg && partial_last_reg;
-      write_end_reg   <= partial_valid_reg && partial_end_reg;
-      done_reg        <= write_end_reg;
-    end
-  end
+  // product digits
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WIDE_P_W-1:0] product_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (partial_valid_reg && partial_last_reg) begin
-      write_column_reg <= partial_column_reg;
+      product_reg[partial_column_reg*DIGIT_W+:DIGIT_W] <= column_total[DIGIT_W-1:0];
+    end
+    if (partial_valid_reg && partial_end_reg) begin
+      product_reg[COLUMN_TOP*DIGIT_W+:DIGIT_W] <= column_total[2*DIGIT_W-1:DIGIT_W];
     end
   end
+
+  // done two cycles after the last digit product
+  reg finish_reg;
+  reg done_reg;
 
   always @(posedge clk) begin
-    if (write_valid_reg) begin
-      product_reg[write_column_reg*DIGIT_W+:DIGIT_W] <= column_sum_reg[DIGIT_W-1:0];
-    end
-    if (write_end_reg) begin
-      product_reg[COLUMN_TOP*DIGIT_W+:DIGIT_W] <= column_sum_reg[2*DIGIT_W-1:DIGIT_W];
+    if (!rst_n || clear) begin
+      finish_reg <= 1'b0;
+      done_reg   <= 1'b0;
+    end else begin
+      finish_reg <= partial_valid_reg && partial_end_reg;
+      done_reg   <= finish_reg;
     end
   end
 
-  assign busy = issue_reg | select_valid_reg | partial_valid_reg | write_valid_reg | write_end_reg;
+  assign busy = issue_reg | select_valid_reg | partial_valid_reg | finish_reg;
   assign done = done_reg;
   assign product = product_reg[A_W+B_W-1:0];
 
