@@ -15,6 +15,7 @@ rtl/resampler/sacq_resampler.v
 rtl/fft/sacq_fft.v
 rtl/fft/sacq_fft_bf.v
 rtl/fft/sacq_fft_delay.v
+rtl/fft/sacq_fft_delay_ram.v
 rtl/fft/sacq_fft_r22.v
 rtl/fft/sacq_fft_twiddle.v
 rtl/fft/sacq_fft_twiddle_rom.v

@@ -122,7 +122,6 @@ module sacq_fft_bf #(
   ) u_delay (
       .clk    (clk),
       .rst_n  (rst_n),
-      .flush  (flush),
       .advance(advance),
       .s_data (delay_in),
       .m_data (delay_out),

@@ -1,5 +1,5 @@
 module sacq_fft_checker #(
-    parameter LATENCY = 2090,
+    parameter LATENCY = 2095,
     parameter FRAME   = 2048,
     parameter TAG_W   = 19,
     parameter INDEX_W = 11,
@@ -15,6 +15,8 @@ module sacq_fft_checker #(
     input wire               s_first,
     input wire [  TAG_W-1:0] s_tag,
     input wire               s_inverse,
+    input wire [ DATA_W-1:0] in_re,
+    input wire [ DATA_W-1:0] in_im,
     input wire               m_valid,
     input wire               m_first,
     input wire               m_last,
@@ -162,6 +164,15 @@ module sacq_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !busy && !m_valid)
   else $error("fft still busy after flush");
 
+  // the input register loads only with an accepted sample
+  a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      s_valid && !flush
+  ) |-> $stable(
+      {in_re, in_im}
+  ))
+  else $error("fft input register changed without an input sample");
+
   // the delay line RAMs must be awake while a frame is inside
   a_awake_in_use :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,6 +198,8 @@ bind sacq_fft sacq_fft_checker #(
     .s_first         (s_first),
     .s_tag           (s_tag),
     .s_inverse       (s_inverse),
+    .in_re           (in_re_reg),
+    .in_im           (in_im_reg),
     .m_valid         (m_valid),
     .m_first         (m_first),
     .m_last          (m_last),

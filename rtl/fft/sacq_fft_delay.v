@@ -4,7 +4,6 @@ module sacq_fft_delay #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
-    input  wire             flush,
     input  wire             advance,
     input  wire [WIDTH-1:0] s_data,
     output wire [WIDTH-1:0] m_data,
@@ -17,81 +16,18 @@ module sacq_fft_delay #(
   generate
     if (DELAY >= RAM_MIN_DELAY) begin : g_ram
 
-      // Two samples share one word, so the single-port RAM writes in even
-      // phases and reads in odd phases. A word is read back two slots ahead of
-      // the write pointer, which with the packing and the read latency gives
-      // exactly DELAY cycles.
-      localparam integer WORDS = DELAY / 2;
-      localparam integer ADDR_W = $clog2(WORDS);
-      localparam integer WORD_W = 2 * WIDTH;
-      localparam [ADDR_W-1:0] READ_AHEAD = 2;
-
-      reg               read_phase_reg;
-      reg  [ADDR_W-1:0] slot_reg;
-      reg  [ WIDTH-1:0] pack_reg;
-      reg  [WORD_W-1:0] word_reg;
-      reg  [ WIDTH-1:0] out_low_reg;
-      reg  [ WIDTH-1:0] out_high_reg;
-      wire [WORD_W-1:0] ram_rdata;
-      wire [ADDR_W-1:0] ram_addr;
-
-      // phase and write pointer
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          read_phase_reg <= 1'b0;
-          slot_reg <= {ADDR_W{1'b0}};
-        end else if (advance) begin
-          read_phase_reg <= ~read_phase_reg;
-          if (!read_phase_reg) begin
-            slot_reg <= slot_reg + 1'b1;
-          end
-        end
-      end
-
-      // packing
-      always @(posedge clk) begin
-        if (advance) begin
-          if (!read_phase_reg) begin
-            pack_reg <= s_data;
-          end else begin
-            word_reg <= {s_data, pack_reg};
-          end
-        end
-      end
-
-      assign ram_addr = read_phase_reg ? slot_reg + READ_AHEAD : slot_reg;
-
-      // the advance comes from registers that are random until the first
-      // reset edge, so the RAM is kept idle in reset
-      wire ram_access = advance && rst_n;
-
-      sacq_ram_sp #(
-          .DEPTH(WORDS),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (ram_access),
-          .we   (~read_phase_reg),
-          .addr (ram_addr),
-          .wdata(word_reg),
-          .rdata(ram_rdata),
-          .sleep(sleep),
-          .awake(awake)
+      sacq_fft_delay_ram #(
+          .DELAY(DELAY),
+          .WIDTH(WIDTH)
+      ) u_line (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .advance(advance),
+          .s_data (s_data),
+          .m_data (m_data),
+          .sleep  (sleep),
+          .awake  (awake)
       );
-
-      // unpacking
-      always @(posedge clk) begin
-        if (advance) begin
-          if (read_phase_reg) begin
-            out_low_reg  <= ram_rdata[WIDTH-1:0];
-            out_high_reg <= ram_rdata[WORD_W-1:WIDTH];
-          end else begin
-            out_low_reg <= out_high_reg;
-          end
-        end
-      end
-
-      assign m_data = out_low_reg;
 
     end else begin : g_flops
 
@@ -116,7 +52,7 @@ module sacq_fft_delay #(
 
       // a flop line has no state to clear and nothing to put to sleep
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_controls = rst_n | flush | sleep;
+      wire unused_controls = rst_n | sleep;
       /* verilator lint_on UNUSEDSIGNAL */
 
     end
