@@ -214,7 +214,6 @@ module sacq_frame_issue (
 
   // derived at setup
   reg     [      NCO_W-1:0] step_a_reg;
-  reg     [      NCO_W-1:0] step_b_reg;
   reg     [  COUNT_T_W-1:0] count_t_reg;
   reg     [ EXPONENT_W-1:0] noise_exponent_reg;
   reg     [ROW_INDEX_W-1:0] row_low_reg;
@@ -371,7 +370,6 @@ module sacq_frame_issue (
 
   always @(posedge clk) begin
     if (state_reg == STATE_ALLOCATE) begin
-      step_b_reg <= step_a_reg + SET_B_OFFSET;
       noise_exponent_reg <= {count_t_reg, 1'b0} +
           {{(EXPONENT_W - SHIFT_W) {1'b0}}, power_shift_reg} - NOISE_EXPONENT_BASE;
       a_last_reg <= row_high_reg[0] ? row_high_reg - 1'b1 : row_high_reg;
@@ -533,36 +531,55 @@ module sacq_frame_issue (
 
   // resampler commands
   // Commands run ahead of the frame starts within a job, so the resampler
-  // can fill its buffer while the transform is still busy.
+  // can fill its buffer while the transform is still busy. The command
+  // fields change only when a new command is offered, so the resampler's
+  // inputs stay still between commands.
   reg                cmd_valid_reg;
   reg                cmd_code_reg;
   reg                cmd_set_b_reg;
   reg  [BLOCK_W-1:0] cmd_block_reg;
+  reg  [ SLOT_W-1:0] cmd_slot_reg;
+  reg  [  NCO_W-1:0] cmd_step_a_reg;
+  reg  [  NCO_W-1:0] cmd_step_b_reg;
+  wire               cmd_load = (state_reg == STATE_ALLOCATE) && !job_capture_error_reg && !stop;
   wire               cmd_accept = cmd_valid_reg && m_rs_cmd_ready;
   wire               cmd_block_end = (cmd_block_reg == block_last);
+  wire               cmd_pass_end = cmd_accept && !cmd_code_reg && cmd_block_end;
+  wire               set_b_next = (LANES == 1) && has_b_reg && !cmd_set_b_reg;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
       cmd_valid_reg <= 1'b0;
-    end else if (state_reg == STATE_ALLOCATE) begin
-      cmd_valid_reg <= !job_capture_error_reg;
-    end else if (cmd_accept && !cmd_code_reg && cmd_block_end) begin
-      cmd_valid_reg <= (LANES == 1) && has_b_reg && !cmd_set_b_reg;
+    end else if (cmd_load) begin
+      cmd_valid_reg <= 1'b1;
+    end else if (cmd_pass_end) begin
+      cmd_valid_reg <= set_b_next;
     end
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_ALLOCATE) begin
-      cmd_code_reg  <= 1'b1;
-      cmd_set_b_reg <= 1'b0;
-      cmd_block_reg <= {BLOCK_W{1'b0}};
+    if (!rst_n) begin
+      cmd_code_reg   <= 1'b0;
+      cmd_set_b_reg  <= 1'b0;
+      cmd_block_reg  <= {BLOCK_W{1'b0}};
+      cmd_slot_reg   <= {SLOT_W{1'b0}};
+      cmd_step_a_reg <= {NCO_W{1'b0}};
+      cmd_step_b_reg <= {NCO_W{1'b0}};
+    end else if (cmd_load) begin
+      cmd_code_reg   <= 1'b1;
+      cmd_set_b_reg  <= 1'b0;
+      cmd_block_reg  <= {BLOCK_W{1'b0}};
+      cmd_slot_reg   <= job_slot_reg;
+      cmd_step_a_reg <= step_a_reg;
+      cmd_step_b_reg <= step_a_reg + SET_B_OFFSET;
     end else if (cmd_accept) begin
       cmd_code_reg <= 1'b0;
-      if (!cmd_code_reg) begin
-        cmd_block_reg <= cmd_block_end ? {BLOCK_W{1'b0}} : cmd_block_reg + 1'b1;
-        if (cmd_block_end) begin
-          cmd_set_b_reg <= 1'b1;
-        end
+      if (cmd_pass_end && set_b_next) begin
+        cmd_set_b_reg  <= 1'b1;
+        cmd_block_reg  <= {BLOCK_W{1'b0}};
+        cmd_step_a_reg <= cmd_step_b_reg;
+      end else if (!cmd_code_reg && !cmd_block_end) begin
+        cmd_block_reg <= cmd_block_reg + 1'b1;
       end
     end
   end
@@ -669,9 +686,13 @@ module sacq_frame_issue (
   end
 
   always @(posedge clk) begin
-    if (rs_go) begin
+    if (!rst_n) begin
+      rs_active_b_reg <= 1'b0;
+      rs_tag_reg      <= {TAG_W{1'b0}};
+      rs_schedule_reg <= {SCHEDULE_W{1'b0}};
+    end else if (rs_go) begin
       rs_active_b_reg <= (LANES == 2) && forward_frame;
-      rs_tag_reg <= rs_tag;
+      rs_tag_reg      <= rs_tag;
       rs_schedule_reg <= forward_frame ? scale_signal_reg : scale_code_reg;
     end
   end
@@ -713,10 +734,10 @@ module sacq_frame_issue (
 
   assign m_rs_cmd_valid       = cmd_valid_reg;
   assign m_rs_cmd_code        = cmd_code_reg;
-  assign m_rs_cmd_slot        = job_slot_reg;
-  assign m_rs_cmd_block       = cmd_code_reg ? {BLOCK_W{1'b0}} : cmd_block_reg;
-  assign m_rs_cmd_step_a      = ((LANES == 1) && cmd_set_b_reg) ? step_b_reg : step_a_reg;
-  assign m_rs_cmd_step_b      = step_b_reg;
+  assign m_rs_cmd_slot        = cmd_slot_reg;
+  assign m_rs_cmd_block       = cmd_block_reg;
+  assign m_rs_cmd_step_a      = cmd_step_a_reg;
+  assign m_rs_cmd_step_b      = cmd_step_b_reg;
   assign rs_frame_start       = rs_start_reg;
   assign rs_frame_active_b    = rs_active_b_reg;
   assign rs_frame_tag_a       = rs_tag_reg;
