@@ -3,6 +3,7 @@ module sacq_resampler (
     rst_n,
     flush,
     busy,
+    active,
     s_cmd_valid,
     s_cmd_ready,
     s_cmd_code,
@@ -73,7 +74,7 @@ module sacq_resampler (
   localparam integer SHORT_OUTPUT_INDEX = RESAMPLE_DEN - 1;
   localparam integer SHORT_WINDOW_SAMPLES = WINDOW_SAMPLES - 1;
   localparam [BANK_ADDR_W-1:0] LAST_BANK_WORD = LAST_BANK_WORD_INDEX[BANK_ADDR_W-1:0];
-  localparam [BANK_ADDR_W-1:0] LAST_CODE_WORD = LAST_CODE_WORD_INDEX[BANK_ADDR_W-1:0];
+  localparam [CODE_ADDR_W-1:0] LAST_CODE_WORD = LAST_CODE_WORD_INDEX[CODE_ADDR_W-1:0];
   localparam [FFT_LOG2-1:0] LAST_OUTPUT = LAST_OUTPUT_INDEX[FFT_LOG2-1:0];
   localparam [SHORT_PERIOD_W-1:0] SHORT_OUTPUT = SHORT_OUTPUT_INDEX[SHORT_PERIOD_W-1:0];
   localparam [SAMPLE_INDEX_W-1:0] LONG_ADVANCE = WINDOW_SAMPLES[SAMPLE_INDEX_W-1:0];
@@ -85,6 +86,7 @@ module sacq_resampler (
   input wire rst_n;
   input wire flush;
   output wire busy;
+  output wire active;
 
   input wire s_cmd_valid;
   output wire s_cmd_ready;
@@ -180,27 +182,33 @@ module sacq_resampler (
 
   // word fetch
   // The fetcher moves to the next command only once every read of the
-  // previous one has returned, so each returned word belongs to it.
+  // previous one has returned, so each returned word belongs to it. It also
+  // waits for buffer room, so the first read goes out with the new address.
   reg fetch_active_reg;
   reg fetch_code_reg;
-  reg [BANK_INDEX_W-1:0] fetch_bank_reg;
-  reg [SLOT_W-1:0] fetch_slot_reg;
-  reg [BANK_ADDR_W-1:0] fetch_word_reg;
+  reg [BANK_INDEX_W-1:0] snap_bank_reg;
+  reg [BANK_ADDR_W-1:0] snap_addr_reg;
+  reg [SLOT_W-1:0] code_slot_reg;
+  reg [CODE_ADDR_W-1:0] code_word_reg;
   reg [COUNT_W-1:0] reserved_reg;
   reg [COUNT_W-1:0] outstanding_reg;
   reg [COUNT_W-1:0] drop_reg;
   reg [READY_W-1:0] received_reg;
 
   wire buffer_pop;
-  wire request = fetch_active_reg && (reserved_reg != BUFFER_FULL) && !flush;
-  wire grant = (m_snap_valid && m_snap_ready) || (m_code_valid && m_code_ready);
+  wire room = reserved_reg != BUFFER_FULL;
+  wire request = fetch_active_reg && room && !flush;
+  wire snap_grant = m_snap_valid && m_snap_ready;
+  wire code_grant = m_code_valid && m_code_ready;
+  wire grant = snap_grant || code_grant;
   wire returned = s_snap_rvalid || s_code_rvalid;
   wire dropped = returned && (drop_reg != {COUNT_W{1'b0}});
   wire buffer_push = returned && !dropped && !flush;
-  wire fetch_last = fetch_word_reg == (fetch_code_reg ? LAST_CODE_WORD : LAST_BANK_WORD);
+  wire fetch_last = fetch_code_reg ? (code_word_reg == LAST_CODE_WORD) :
+      (snap_addr_reg == LAST_BANK_WORD);
 
   assign fetch_take = cmd_valid_reg && !cmd_fetched_reg && !fetch_active_reg &&
-      (outstanding_reg == {COUNT_W{1'b0}}) && !flush;
+      (outstanding_reg == {COUNT_W{1'b0}}) && room && !flush;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -215,20 +223,39 @@ module sacq_resampler (
   always @(posedge clk) begin
     if (fetch_take) begin
       fetch_code_reg <= cmd_code_reg;
-      fetch_bank_reg <= cmd_block_reg;
-      fetch_slot_reg <= cmd_slot_reg;
-      fetch_word_reg <= {BANK_ADDR_W{1'b0}};
-    end else if (grant) begin
-      fetch_word_reg <= fetch_word_reg + 1'b1;
+    end
+  end
+
+  // read addresses, held between requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_bank_reg <= {BANK_INDEX_W{1'b0}};
+      snap_addr_reg <= {BANK_ADDR_W{1'b0}};
+      code_slot_reg <= {SLOT_W{1'b0}};
+      code_word_reg <= {CODE_ADDR_W{1'b0}};
+    end else begin
+      if (fetch_take && !cmd_code_reg) begin
+        snap_bank_reg <= cmd_block_reg;
+        snap_addr_reg <= {BANK_ADDR_W{1'b0}};
+      end else if (snap_grant && !fetch_last) begin
+        snap_addr_reg <= snap_addr_reg + 1'b1;
+      end
+
+      if (fetch_take && cmd_code_reg) begin
+        code_slot_reg <= cmd_slot_reg;
+        code_word_reg <= {CODE_ADDR_W{1'b0}};
+      end else if (code_grant && !fetch_last) begin
+        code_word_reg <= code_word_reg + 1'b1;
+      end
     end
   end
 
   assign m_snap_valid = request && !fetch_code_reg;
-  assign m_snap_bank  = fetch_bank_reg;
-  assign m_snap_addr  = fetch_word_reg;
+  assign m_snap_bank  = snap_bank_reg;
+  assign m_snap_addr  = snap_addr_reg;
   assign m_code_valid = request && fetch_code_reg;
-  assign m_code_slot  = fetch_slot_reg;
-  assign m_code_word  = fetch_word_reg[CODE_ADDR_W-1:0];
+  assign m_code_slot  = code_slot_reg;
+  assign m_code_word  = code_word_reg;
 
   // buffer accounting
   // Reserved counts buffered words plus reads in flight, so a read is only
@@ -515,8 +542,8 @@ module sacq_resampler (
   end
 
   // output register
-  // Every output is zero outside a frame because the producers of a lane
-  // meet in an OR at the transform input.
+  // Samples and descriptors keep their last values between frames, so the
+  // transform input does not toggle while the resampler is idle.
   reg out_valid_reg;
   reg out_first_reg;
   reg out_last_reg;
@@ -530,16 +557,21 @@ module sacq_resampler (
 
   wire lane_b_live = (LANES > 1) && pair_valid_reg && !pair_code_reg;
   wire descriptor_live = pair_valid_reg && pair_first_reg;
-  wire [DATA_W-1:0] re_a_wide = {{(DATA_W - SUM_W) {re_sum_a[SUM_W-1]}}, re_sum_a};
-  wire [DATA_W-1:0] im_a_wide = {{(DATA_W - SUM_W) {im_sum_a[SUM_W-1]}}, im_sum_a};
-  wire [DATA_W-1:0] re_b_wide = {{(DATA_W - SUM_W) {re_sum_b[SUM_W-1]}}, re_sum_b};
-  wire [DATA_W-1:0] im_b_wide = {{(DATA_W - SUM_W) {im_sum_b[SUM_W-1]}}, im_sum_b};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      out_valid_reg    <= 1'b0;
-      out_first_reg    <= 1'b0;
-      out_last_reg     <= 1'b0;
+      out_valid_reg <= 1'b0;
+      out_first_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+    end else begin
+      out_valid_reg <= pair_valid_reg;
+      out_first_reg <= descriptor_live;
+      out_last_reg  <= pair_valid_reg && pair_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       out_re_a_reg     <= {DATA_W{1'b0}};
       out_im_a_reg     <= {DATA_W{1'b0}};
       out_re_b_reg     <= {DATA_W{1'b0}};
@@ -548,16 +580,21 @@ module sacq_resampler (
       out_tag_b_reg    <= {TAG_W{1'b0}};
       out_schedule_reg <= {SCHEDULE_W{1'b0}};
     end else begin
-      out_valid_reg <= pair_valid_reg;
-      out_first_reg <= descriptor_live;
-      out_last_reg <= pair_valid_reg && pair_last_reg;
-      out_re_a_reg <= pair_valid_reg ? re_a_wide : {DATA_W{1'b0}};
-      out_im_a_reg <= pair_valid_reg ? im_a_wide : {DATA_W{1'b0}};
-      out_re_b_reg <= lane_b_live ? re_b_wide : {DATA_W{1'b0}};
-      out_im_b_reg <= lane_b_live ? im_b_wide : {DATA_W{1'b0}};
-      out_tag_a_reg <= descriptor_live ? tag_a_reg : {TAG_W{1'b0}};
-      out_tag_b_reg <= (lane_b_live && pair_first_reg) ? tag_b_reg : {TAG_W{1'b0}};
-      out_schedule_reg <= descriptor_live ? schedule_reg : {SCHEDULE_W{1'b0}};
+      if (pair_valid_reg) begin
+        out_re_a_reg <= {{(DATA_W - SUM_W) {re_sum_a[SUM_W-1]}}, re_sum_a};
+        out_im_a_reg <= {{(DATA_W - SUM_W) {im_sum_a[SUM_W-1]}}, im_sum_a};
+      end
+      if (lane_b_live) begin
+        out_re_b_reg <= {{(DATA_W - SUM_W) {re_sum_b[SUM_W-1]}}, re_sum_b};
+        out_im_b_reg <= {{(DATA_W - SUM_W) {im_sum_b[SUM_W-1]}}, im_sum_b};
+      end
+      if (descriptor_live) begin
+        out_tag_a_reg    <= tag_a_reg;
+        out_schedule_reg <= schedule_reg;
+      end
+      if (lane_b_live && pair_first_reg) begin
+        out_tag_b_reg <= tag_b_reg;
+      end
     end
   end
 
@@ -575,5 +612,10 @@ module sacq_resampler (
   assign busy = cmd_valid_reg || fetch_active_reg || (outstanding_reg != {COUNT_W{1'b0}}) ||
       (reserved_reg != {COUNT_W{1'b0}}) || start_pending || run_reg || window_valid_reg ||
       pair_valid_reg || out_valid_reg;
+
+  // Work that moves on without a new input. Everything else waits for a
+  // command, a start, a grant or read data, and needs no clock until then.
+  assign active = fetch_take || start_pending || run_reg || window_valid_reg || pair_valid_reg ||
+      out_valid_reg;
 
 endmodule

@@ -3,6 +3,7 @@ module sacq_resampler_checker (
     rst_n,
     flush,
     busy,
+    active,
     s_cmd_valid,
     s_cmd_ready,
     s_cmd_code,
@@ -12,6 +13,9 @@ module sacq_resampler_checker (
     s_cmd_step_b,
     frame_ready,
     frame_start,
+    frame_tag_a,
+    frame_tag_b,
+    frame_schedule,
     m_valid,
     m_first,
     m_last,
@@ -27,11 +31,13 @@ module sacq_resampler_checker (
     m_snap_bank,
     m_snap_addr,
     s_snap_rvalid,
+    s_snap_rdata,
     m_code_valid,
     m_code_ready,
     m_code_slot,
     m_code_word,
     s_code_rvalid,
+    s_code_rdata,
     init,
     run,
     last_output,
@@ -41,7 +47,9 @@ module sacq_resampler_checker (
     buffer_pop,
     buffer_valid,
     reserved,
-    outstanding
+    outstanding,
+    pair_valid,
+    pair_code
 );
 
   parameter LANES = 1;
@@ -61,6 +69,7 @@ module sacq_resampler_checker (
   input wire rst_n;
   input wire flush;
   input wire busy;
+  input wire active;
   input wire s_cmd_valid;
   input wire s_cmd_ready;
   input wire s_cmd_code;
@@ -70,6 +79,9 @@ module sacq_resampler_checker (
   input wire [NCO_W-1:0] s_cmd_step_b;
   input wire frame_ready;
   input wire frame_start;
+  input wire [TAG_W-1:0] frame_tag_a;
+  input wire [TAG_W-1:0] frame_tag_b;
+  input wire [SCHEDULE_W-1:0] frame_schedule;
   input wire m_valid;
   input wire m_first;
   input wire m_last;
@@ -85,11 +97,13 @@ module sacq_resampler_checker (
   input wire [BANK_INDEX_W-1:0] m_snap_bank;
   input wire [BANK_ADDR_W-1:0] m_snap_addr;
   input wire s_snap_rvalid;
+  input wire [BANK_WORD_W-1:0] s_snap_rdata;
   input wire m_code_valid;
   input wire m_code_ready;
   input wire [SLOT_W-1:0] m_code_slot;
   input wire [CODE_ADDR_W-1:0] m_code_word;
   input wire s_code_rvalid;
+  input wire [CODE_WORD_W-1:0] s_code_rdata;
   input wire init;
   input wire run;
   input wire last_output;
@@ -100,6 +114,8 @@ module sacq_resampler_checker (
   input wire buffer_valid;
   input wire [COUNT_W-1:0] reserved;
   input wire [COUNT_W-1:0] outstanding;
+  input wire pair_valid;
+  input wire pair_code;
 
   function automatic bit in_range(input logic [DATA_W-1:0] value);
     return int'($signed(value)) >= -OUTPUT_LIMIT && int'($signed(value)) <= OUTPUT_LIMIT;
@@ -199,14 +215,54 @@ module sacq_resampler_checker (
   assert property ((m_first || m_last) |-> m_valid)
   else $error("frame mark without m_valid");
 
-  // outputs are ORed with the other producer of the lane
-  a_idle_zero :
-  assert property (!m_valid |-> ({m_re_a, m_im_a, m_re_b, m_im_b} == '0))
-  else $error("sample outputs not zero outside a frame");
+  // operands held while idle
+  // The checker runs on the gated clock, so a value is compared with the one
+  // seen at the previous clocked edge.
+  a_cmd_steady :
+  assert property (!s_cmd_valid |-> $stable(
+      {s_cmd_code, s_cmd_slot, s_cmd_block, s_cmd_step_a, s_cmd_step_b}
+  ))
+  else $error("command inputs changed with no command offered");
 
-  a_descriptor_zero :
-  assert property (!m_first |-> ({m_tag_a, m_tag_b, m_schedule} == '0))
-  else $error("descriptor outputs not zero outside the first sample");
+  a_frame_descriptor_steady :
+  assert property (!frame_start |-> $stable({frame_tag_a, frame_tag_b, frame_schedule}))
+  else $error("frame descriptor inputs changed without a start");
+
+  // The bank arbiter and the code RAM clear their read data outside a
+  // return, so idle read data may fall to zero once but must not move.
+  a_snap_data_steady :
+  assert property (!s_snap_rvalid |-> $stable(s_snap_rdata) || s_snap_rdata == '0)
+  else $error("snapshot read data moved with no return");
+
+  a_code_data_steady :
+  assert property (!s_code_rvalid |-> $stable(s_code_rdata) || s_code_rdata == '0)
+  else $error("code read data moved with no return");
+
+  a_samples_held :
+  assert property (!m_valid |-> $stable({m_re_a, m_im_a, m_re_b, m_im_b}))
+  else $error("sample outputs changed outside a frame");
+
+  a_lane_b_held :
+  assert property (m_valid && $past(pair_valid && pair_code) |-> $stable({m_re_b, m_im_b}))
+  else $error("lane B samples changed during a code frame");
+
+  a_descriptor_held :
+  assert property (!(m_valid && m_first) |-> $stable({m_tag_a, m_tag_b, m_schedule}))
+  else $error("descriptor outputs changed outside a first sample");
+
+  // An address moves on to the next word with each grant, and holds from
+  // there until the next request.
+  a_snap_address_held :
+  assert property (!m_snap_valid && !$past(m_snap_valid && m_snap_ready) |-> $stable(
+      {m_snap_bank, m_snap_addr}
+  ))
+  else $error("snapshot read address moved between requests");
+
+  a_code_address_held :
+  assert property (!m_code_valid && !$past(m_code_valid && m_code_ready) |-> $stable(
+      {m_code_slot, m_code_word}
+  ))
+  else $error("code read address moved between requests");
 
   a_range :
   assert property (m_valid |-> in_range(
@@ -225,7 +281,7 @@ module sacq_resampler_checker (
   else $error("lane B output in a one-lane build");
 
   a_busy :
-  assert property (!busy |-> !m_valid && !m_snap_valid && !m_code_valid)
+  assert property (!busy |-> !m_valid && !m_snap_valid && !m_code_valid && !active)
   else $error("activity while busy is low");
 
 endmodule
@@ -234,47 +290,55 @@ bind sacq_resampler sacq_resampler_checker #(
     .LANES  (LANES),
     .COUNT_W(COUNT_W)
 ) u_resampler_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (flush),
-    .busy         (busy),
-    .s_cmd_valid  (s_cmd_valid),
-    .s_cmd_ready  (s_cmd_ready),
-    .s_cmd_code   (s_cmd_code),
-    .s_cmd_slot   (s_cmd_slot),
-    .s_cmd_block  (s_cmd_block),
-    .s_cmd_step_a (s_cmd_step_a),
-    .s_cmd_step_b (s_cmd_step_b),
-    .frame_ready  (frame_ready),
-    .frame_start  (frame_start),
-    .m_valid      (m_valid),
-    .m_first      (m_first),
-    .m_last       (m_last),
-    .m_re_a       (m_re_a),
-    .m_im_a       (m_im_a),
-    .m_re_b       (m_re_b),
-    .m_im_b       (m_im_b),
-    .m_tag_a      (m_tag_a),
-    .m_tag_b      (m_tag_b),
-    .m_schedule   (m_schedule),
-    .m_snap_valid (m_snap_valid),
-    .m_snap_ready (m_snap_ready),
-    .m_snap_bank  (m_snap_bank),
-    .m_snap_addr  (m_snap_addr),
-    .s_snap_rvalid(s_snap_rvalid),
-    .m_code_valid (m_code_valid),
-    .m_code_ready (m_code_ready),
-    .m_code_slot  (m_code_slot),
-    .m_code_word  (m_code_word),
-    .s_code_rvalid(s_code_rvalid),
-    .init         (init),
-    .run          (run_reg),
-    .last_output  (last_output),
-    .word_cross   (word_cross),
-    .buffer_push  (buffer_push),
-    .buffer_ready (buffer_ready),
-    .buffer_pop   (buffer_pop),
-    .buffer_valid (buffer_valid),
-    .reserved     (reserved_reg),
-    .outstanding  (outstanding_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .busy          (busy),
+    .active        (active),
+    .s_cmd_valid   (s_cmd_valid),
+    .s_cmd_ready   (s_cmd_ready),
+    .s_cmd_code    (s_cmd_code),
+    .s_cmd_slot    (s_cmd_slot),
+    .s_cmd_block   (s_cmd_block),
+    .s_cmd_step_a  (s_cmd_step_a),
+    .s_cmd_step_b  (s_cmd_step_b),
+    .frame_ready   (frame_ready),
+    .frame_start   (frame_start),
+    .frame_tag_a   (frame_tag_a),
+    .frame_tag_b   (frame_tag_b),
+    .frame_schedule(frame_schedule),
+    .m_valid       (m_valid),
+    .m_first       (m_first),
+    .m_last        (m_last),
+    .m_re_a        (m_re_a),
+    .m_im_a        (m_im_a),
+    .m_re_b        (m_re_b),
+    .m_im_b        (m_im_b),
+    .m_tag_a       (m_tag_a),
+    .m_tag_b       (m_tag_b),
+    .m_schedule    (m_schedule),
+    .m_snap_valid  (m_snap_valid),
+    .m_snap_ready  (m_snap_ready),
+    .m_snap_bank   (m_snap_bank),
+    .m_snap_addr   (m_snap_addr),
+    .s_snap_rvalid (s_snap_rvalid),
+    .s_snap_rdata  (s_snap_rdata),
+    .m_code_valid  (m_code_valid),
+    .m_code_ready  (m_code_ready),
+    .m_code_slot   (m_code_slot),
+    .m_code_word   (m_code_word),
+    .s_code_rvalid (s_code_rvalid),
+    .s_code_rdata  (s_code_rdata),
+    .init          (init),
+    .run           (run_reg),
+    .last_output   (last_output),
+    .word_cross    (word_cross),
+    .buffer_push   (buffer_push),
+    .buffer_ready  (buffer_ready),
+    .buffer_pop    (buffer_pop),
+    .buffer_valid  (buffer_valid),
+    .reserved      (reserved_reg),
+    .outstanding   (outstanding_reg),
+    .pair_valid    (pair_valid_reg),
+    .pair_code     (pair_code_reg)
 );

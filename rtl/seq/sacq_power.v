@@ -5,6 +5,7 @@ module sacq_power (
     awake_force,
     flush,
     rs_busy,
+    rs_active,
     rs_incoming,
     fft_busy,
     fft_incoming,
@@ -85,16 +86,20 @@ module sacq_power (
 
   // Unit activity. busy is the unit's own busy output. incoming must be high
   // in every cycle in which the unit takes something in while it may be idle:
-  //   resampler  m_rs_cmd_valid and rs_frame_start of the sequencer
+  //   resampler  an accepted command, rs_frame_start, a granted read request
+  //              and returned read data
   //   transform  the lane's input valid, the OR of its producers' m_valid
   //   spectrum   the lane's transform m_valid of code and forward frames
   //              (m_valid and not m_inverse), sp_frame_start, the lane's
   //              sp_clear_bank bits and sp_clear_code
   //   detector   the lane's transform m_valid of inverse frames
   //   fine bank  m_fine_valid of the sequencer
+  // The resampler's clock follows rs_active instead of rs_busy, because it
+  // may hold a command or a request for a long time with nothing to do.
   // flush is the sequencer's flush and opens every gate.
   input wire flush;
   input wire rs_busy;
+  input wire rs_active;
   input wire rs_incoming;
   input wire [LANES-1:0] fft_busy;
   input wire [LANES-1:0] fft_incoming;
@@ -334,7 +339,7 @@ module sacq_power (
   // need that valid one cycle earlier or would add a cycle after the work.
   wire always_on = !rst_n || flush;
 
-  assign en_resampler = always_on || power_force[FORCE_RESAMPLER] || rs_busy || rs_incoming;
+  assign en_resampler = always_on || power_force[FORCE_RESAMPLER] || rs_active || rs_incoming;
   assign en_transform = {LANES{always_on || power_force[FORCE_TRANSFORM]}} | fft_busy |
       fft_incoming | transform_settling;
   assign en_spectrum = {LANES{always_on || power_force[FORCE_SPECTRUM]}} | sp_busy | sp_incoming |

@@ -10,6 +10,7 @@ module sacq_power_checker #(
     input wire [      3:0] awake_force,
     input wire             flush,
     input wire             rs_busy,
+    input wire             rs_active,
     input wire             rs_incoming,
     input wire [LANES-1:0] fft_busy,
     input wire [LANES-1:0] fft_incoming,
@@ -165,7 +166,7 @@ module sacq_power_checker #(
   else $error("an enable is low during flush");
 
   a_resampler_work :
-  assert property (@(posedge clk) rs_busy || rs_incoming || power_force[2] |-> en_resampler)
+  assert property (@(posedge clk) rs_active || rs_incoming || power_force[2] |-> en_resampler)
   else $error("resampler has work while its clock is stopped");
 
   a_fine_work :
@@ -290,6 +291,7 @@ bind sacq_power sacq_power_checker #(
     .awake_force         (awake_force),
     .flush               (flush),
     .rs_busy             (rs_busy),
+    .rs_active           (rs_active),
     .rs_incoming         (rs_incoming),
     .fft_busy            (fft_busy),
     .fft_incoming        (fft_incoming),

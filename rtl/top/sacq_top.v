@@ -386,6 +386,7 @@ module sacq_top #(
   wire [FINE_TAP_W-1:0] fine_res_tap;
   wire [1:0] fine_res_row;
   wire rs_busy;
+  wire rs_active;
   wire [LANES-1:0] fft_busy;
   wire [LANES-1:0] sp_busy;
   wire [LANES-1:0] det_busy;
@@ -506,6 +507,7 @@ module sacq_top #(
       .rst_n         (core_rst_n),
       .flush         (seq_flush),
       .busy          (rs_busy),
+      .active        (rs_active),
       .s_cmd_valid   (rs_cmd_valid),
       .s_cmd_ready   (rs_cmd_ready),
       .s_cmd_code    (rs_cmd_code),
@@ -795,6 +797,11 @@ module sacq_top #(
   );
 
   // power
+  // The resampler is clocked for what it takes in, so it sleeps while it
+  // holds a command or a read request and waits for a start or a grant.
+  wire rs_incoming = (rs_cmd_valid && rs_cmd_ready) || rs_frame_start || (crs_valid && crs_ready) ||
+      (rs_code_valid && rs_code_ready) || crs_rvalid || rs_code_rvalid;
+
   sacq_power #(
       .BANKS    (BANKS),
       .LANES    (LANES),
@@ -806,7 +813,8 @@ module sacq_top #(
       .awake_force         (awake_force),
       .flush               (seq_flush),
       .rs_busy             (rs_busy),
-      .rs_incoming         (rs_cmd_valid || rs_frame_start),
+      .rs_active           (rs_active),
+      .rs_incoming         (rs_incoming),
       .fft_busy            (fft_busy),
       .fft_incoming        (fft_incoming),
       .sp_busy             (sp_busy),
