@@ -5,8 +5,10 @@ set fe_clk_period 61095
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name fe_clk -period $fe_clk_period [get_ports fe_clk]
 
-# Every path between the two domains passes a synchronizer or the gray-coded
-# pointers of the crossing FIFO, so no timing relation is kept between them.
+# Every signal between the two domains passes a two-stage synchronizer or the
+# gray-coded pointers of the crossing FIFO, and a FIFO entry is read only after
+# the write pointer that covers it has been synchronized, so no timing relation
+# is kept between the clocks.
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
 
 # core ports
