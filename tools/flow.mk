@@ -13,7 +13,7 @@ GATESYN_SYNTH_FAILURE := ^(ERROR|Warning):|\[SDC-[0-9]+\]|\[FLOW-042\]
 # synthesis warnings that are accepted, each with its reason:
 # the clock-gate wrapper's enable latch is the one intended latch, and it is
 # transparent only while the clock is low
-GATESYN_SYNTH_ALLOWED := \[SV-227\] rtl/common/sacq_clock_gate\.v: \[SV-259\] rtl/common/sacq_clock_gate\.v:
+GATESYN_SYNTH_ALLOWED := \[SV-227\]\s\S*rtl/common/sacq_clock_gate\.v: \[SV-259\]\s\S*rtl/common/sacq_clock_gate\.v:
 
 # elaboration check
 ELAB_DIR := $(BUILD_DIR)/elab
@@ -78,7 +78,8 @@ synth-one: FORCE
 	$(call synth_run,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_OUT))
 
 # simulation
-POPPY_SIM = $(POPPY) sim -f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP) --seed $(SEED) \
+POPPY_OPTIONS ?=
+POPPY_SIM = $(POPPY) sim $(POPPY_OPTIONS) -f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP) --seed $(SEED) \
 	$(if $(filter 1,$(RANDINIT)),--two-state=random:$(SEED) --two-state-module $(DUT)) \
 	$(if $(DPI_SRCS),-sv_lib $(abspath $(DPI_LIB))) \
 	$(if $(filter 1,$(WAVES)),-vcd $(SIM_OUT)/waves.vcd) $(SIM_PLUSARGS)
@@ -89,6 +90,124 @@ sim-build-fourstate: sim-check $(if $(DPI_SRCS),$(DPI_LIB))
 sim-fourstate: sim-check $(if $(DPI_SRCS),$(DPI_LIB))
 	$(call run_sim,$(POPPY_SIM))
 
+# layout
+# Synthesis runs inside the environment of OpenROAD-flow-scripts through its
+# run-yosys target, so it reads the same variables of syn/config.mk as the
+# router. The router then takes that netlist; -o keeps the flow from running
+# its own synthesis again.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/config.mk
+PNR_CORES ?= 4
+PNR_EQ_BUDGET ?= 3600
+
+pnr_work = $(CURDIR)/$(PNR_DIR)/$(1)
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
+pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(1)/base
+pnr_logs = $(call pnr_work,$(1))/logs/asap7/$(1)/base
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) SACQ_BUILD=$(1) \
+	WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) PNR_TOOL=laypnr
+
+# The macros' Liberty files are read twice, once in the slow corner's list
+# and once as ADDITIONAL_LIBS, and the first read stands.
+GATESYN_PNR_ALLOWED := $(GATESYN_SYNTH_ALLOWED) \[LIB-010\]\s\S*/fakeram\S*\.lib:\scell\sfakeram
+
+pnr-flow-check: FORCE
+	@[[ -n "$${FLOW_HOME:-}" && -f "$(FLOW_HOME)/Makefile" && -d "$(ASAP7_LIB_DIR)" ]] || \
+		{ echo "pnr: FLOW_HOME must name the OpenROAD flow folder that holds platforms/asap7" >&2; exit 1; }
+
+pnr-synth-%: pnr-flow-check
+	@rm -rf $(call pnr_work,$*)
+	@mkdir -p $(call pnr_results,$*) $(call pnr_reports,$*) $(call pnr_logs,$*) $(call pnr_work,$*)/eq/in
+	@echo "pnr: synthesis of $* (log $(PNR_DIR)/$*/synth.log)"
+	@start=$$SECONDS; status=0; $(call pnr_flow,$*) YOSYS_EXE=$$(command -v $(GATESYN)) \
+		RUN_YOSYS_ARGS="--run-record $(call pnr_reports,$*)/synth.run.json --orfs" \
+		SYNTH_GATESYN_STAGES=$(call pnr_work,$*)/eq/in/stages run-yosys > $(call pnr_work,$*)/synth.log 2>&1 || status=$$?; \
+	echo "pnr synth $*: $$((SECONDS - start)) s"; \
+	$(PYTHON) tools/check_run.py --step "pnr synth $*" --status $$status --log $(call pnr_work,$*)/synth.log \
+		--record $(call pnr_reports,$*)/synth.run.json --fail '$(GATESYN_SYNTH_FAILURE)' \
+		$(foreach allowed,$(GATESYN_PNR_ALLOWED),--allow '$(allowed)') \
+		--exists $(call pnr_results,$*)/1_2_yosys.v --exists $(call pnr_results,$*)/1_synth.sdc \
+		--exists $(call pnr_reports,$*)/synth_stat.txt --exists $(call pnr_work,$*)/eq/in/stages/hints.lec
+	@cp $(SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "pnr: reference of $* for the equivalence check"
+	@status=0; $(call pnr_flow,$*) YOSYS_EXE=$$(command -v $(GATESYN)) \
+		RUN_YOSYS_ARGS="--run-record $(call pnr_reports,$*)/reference.run.json --orfs -ref $(call pnr_work,$*)/eq/in/ref.v" \
+		run-yosys > $(call pnr_work,$*)/reference.log 2>&1 || status=$$?; \
+	$(PYTHON) tools/check_run.py --step "pnr reference $*" --status $$status --log $(call pnr_work,$*)/reference.log \
+		--record $(call pnr_reports,$*)/reference.run.json --fail '$(GATESYN_SYNTH_FAILURE)' \
+		$(foreach allowed,$(GATESYN_PNR_ALLOWED),--allow '$(allowed)') \
+		--exists $(call pnr_work,$*)/eq/in/ref.v --exists $(call pnr_work,$*)/eq/in/ref.v.boxes
+
+pnr-layout-%: pnr-flow-check
+	@[[ -f $(call pnr_results,$*)/1_2_yosys.v ]] || { echo "pnr: no netlist of $*, run make pnr-synth-$* first" >&2; exit 1; }
+	@echo "pnr: layout of $* (log $(PNR_DIR)/$*/layout.log)"
+	@start=$$SECONDS; status=0; $(call pnr_flow,$*) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+		-o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
+		finish > $(call pnr_work,$*)/layout.log 2>&1 || status=$$?; \
+	echo "pnr layout $*: $$((SECONDS - start)) s, exit status $$status"; \
+	[[ $$status == 0 ]] || { tail -n 40 $(call pnr_work,$*)/layout.log; exit 1; }
+
+# equivalence of the routed netlist and the RTL, macros compared at their pins;
+# with two clocks the control rule is off, so glitches and crossings are not checked
+PNR_EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+pnr-eq-%: FORCE
+	@[[ -f $(call pnr_results,$*)/6_final.v ]] || { echo "pnr: no routed netlist of $*" >&2; exit 1; }
+	@cp $(call pnr_results,$*)/6_final.v $(call pnr_work,$*)/eq/in/final.v
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/final.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$*'"; \
+	   echo "verilog_design2_top: '$*'"; \
+	   echo "liberty_files:"; \
+	   printf "  - '%s'\n" $(PNR_EQ_LIBS); \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk', 'fe_clk']"; \
+	   echo "control_rule: off"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
+	   echo "threads: $(PNR_CORES)"; \
+	   echo "report_json: final.json"; \
+	   echo "log_file: final.log"; } > $(call pnr_work,$*)/eq/final.yaml
+	@echo "pnr: equivalence of the routed $* and its RTL (log $(PNR_DIR)/$*/eq/final.out)"
+	@cd $$(realpath $(call pnr_work,$*)/eq) && start=$$SECONDS; status=0; \
+	$(EQCHECK) --config final.yaml > final.out 2>&1 || status=$$?; \
+	echo "pnr eqcheck $*: $$((SECONDS - start)) s, exit status $$status"; \
+	tail -n 5 final.out; \
+	[[ $$status == 0 ]] || { echo "pnr eqcheck $*: FAIL (only exit status 0 is a proof)" >&2; exit 1; }
+
+# The synthesized netlist of the small build runs the smoke test of the
+# top-level testbench from unknown register values. The monitors bound into
+# RTL modules that the flat netlist lacks are left out, and tb_measure keeps
+# its package but loses its bind.
+GATES_BUILD := sacq_small
+GATES_DIR := $(PNR_DIR)/gates
+GATES_LIST := $(GATES_DIR)/tb_small_gates.f
+GATES_NETLIST = $(call pnr_results,$(GATES_BUILD))/1_2_yosys.v
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+pnr-gates: FORCE
+	@[[ -f $(GATES_NETLIST) ]] || { echo "pnr: no netlist of $(GATES_BUILD), run make pnr-synth-$(GATES_BUILD) first" >&2; exit 1; }
+	@mkdir -p $(GATES_DIR)
+	@sed '/^bind /,/^);/d' dv/tb/tb_measure.sv > $(GATES_DIR)/tb_measure.sv
+	@{ sed -e 's:^-f rtl/sacq_small\.f$$:$(GATES_NETLIST):' \
+		-e '/^-f rtl\/checkers\.f$$/d' -e '/^dv\/tb\/tb_cover\.sv$$/d' \
+		-e '/^dv\/tb\/tb_fft_monitor\.sv$$/d' -e '/^dv\/tb\/tb_detector_monitor\.sv$$/d' \
+		-e 's:^dv/tb/tb_measure\.sv$$:$(GATES_DIR)/tb_measure.sv\ndv/tb/tb_gate_check.sv:' dv/tb/tb_small.f; \
+		printf '%s\n' $(ASAP7_CELL_MODELS); } > $(GATES_LIST)
+	@grep -qxF '$(GATES_NETLIST)' $(GATES_LIST) && grep -qxF dv/tb/tb_gate_check.sv $(GATES_LIST) && \
+		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$' $(GATES_LIST) || \
+		{ echo "pnr: dv/tb/tb_small.f changed shape, $(GATES_LIST) is not a netlist testbench" >&2; exit 1; }
+	@start=$$SECONDS; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) SEED=1 \
+		POPPY_OPTIONS="-nospecify --timescale 1ps/1ps --threads $(PNR_CORES)" PLUSARGS="+test=smoke" EXPECT="tb: smoke PASSED"; \
+	echo "pnr gates: $$((SECONDS - start)) s"
+	@grep -q '^tb_gate_check: control outputs known on all [1-9][0-9]* clk edges after reset' \
+		$(BUILD_DIR)/sim/tb_small/fourstate_s1/sim.log || \
+		{ echo "pnr gates: no report that the control outputs were known after reset" >&2; exit 1; }
+
 # tools
 flow-tools-check:
 	@for tool in $(GATESYN) $(POPPY) $(LAYPNR) $(EQCHECK); do \
@@ -98,4 +217,4 @@ flow-tools-check:
 	@$(LAYPNR) -version
 	@$(EQCHECK) --version
 
-.PHONY: elab-one synth-one flow-tools-check sim-build-fourstate sim-fourstate
+.PHONY: elab-one synth-one flow-tools-check sim-build-fourstate sim-fourstate pnr-flow-check pnr-gates
