@@ -172,7 +172,7 @@ pnr-eq-%: FORCE
 	   echo "report_json: final.json"; \
 	   echo "log_file: final.log"; } > $(call pnr_work,$*)/eq/final.yaml
 	@echo "pnr: equivalence of the routed $* and its RTL (log $(PNR_DIR)/$*/eq/final.out)"
-	@cd $$(realpath $(call pnr_work,$*)/eq) && start=$$SECONDS; status=0; \
+	@cd $$(realpath $(call pnr_work,$*)/eq); start=$$SECONDS; status=0; \
 	$(EQCHECK) --config final.yaml > final.out 2>&1 || status=$$?; \
 	echo "pnr eqcheck $*: $$((SECONDS - start)) s, exit status $$status"; \
 	tail -n 5 final.out; \
@@ -201,11 +201,11 @@ pnr-gates: FORCE
 	@grep -qxF '$(GATES_NETLIST)' $(GATES_LIST) && grep -qxF dv/tb/tb_gate_check.sv $(GATES_LIST) && \
 		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$' $(GATES_LIST) || \
 		{ echo "pnr: dv/tb/tb_small.f changed shape, $(GATES_LIST) is not a netlist testbench" >&2; exit 1; }
-	@start=$$SECONDS; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) SEED=1 \
+	@start=$$SECONDS; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) SIM_OUT=$(GATES_DIR)/sim SEED=1 \
 		POPPY_OPTIONS="-nospecify --timescale 1ps/1ps --threads $(PNR_CORES)" PLUSARGS="+test=smoke" EXPECT="tb: smoke PASSED"; \
 	echo "pnr gates: $$((SECONDS - start)) s"
 	@grep -q '^tb_gate_check: control outputs known on all [1-9][0-9]* clk edges after reset' \
-		$(BUILD_DIR)/sim/tb_small/fourstate_s1/sim.log || \
+		$(GATES_DIR)/sim/sim.log || \
 		{ echo "pnr gates: no report that the control outputs were known after reset" >&2; exit 1; }
 
 # tools
