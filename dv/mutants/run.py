@@ -18,6 +18,9 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 MAX_WAIVED = 2
+MITER_DEPTH = 4
+MITER_SOLVER = "bitwuzla"
+MITER_TIMEOUT_S = 1800
 LINT = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--default-language", "1800-2017",
         "+1364-2005ext+v", "-Irtl/include"]
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
@@ -123,26 +126,33 @@ def lint_commands():
 
 
 def equivalence(row, tree, work):
-    """Prove the mutated module equal to the original with eqy."""
+    """Prove the mutant equal to the original by the sequential miter dv/formal/miter_<id>.sv, which
+    instantiates the original and the mutated module as <module>_gold and <module>_gate."""
     file = row["file"]
-    module = re.search(r"^\s*module\s+(\w+)", (ROOT / file).read_text(), re.M)
-    if not module:
-        return False
-    sources = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").rglob("*.v")) + \
-        [line.strip() for line in (ROOT / "rtl" / "models" / "models.f").read_text().splitlines()
-         if line.strip().endswith(".v")]
-    sources = list(dict.fromkeys(sources))
-    gold = " ".join(str(ROOT / name) for name in sources)
-    gate = " ".join(str(tree / name) for name in sources)
-    include = ROOT / "rtl" / "include"
-    config = work / "equivalence.eqy"
-    config.write_text(
-        f"[gold]\nread_slang -I {include} --top {module.group(1)} {gold}\nprep -top {module.group(1)}\n\n"
-        f"[gate]\nread_slang -I {include} --top {module.group(1)} {gate}\nprep -top {module.group(1)}\n\n"
-        "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
+    found = re.search(r"^\s*module\s+(\w+)", (ROOT / file).read_text(), re.M)
+    harness = ROOT / "dv" / "formal" / f"miter_{row['id'].lower()}.sv"
     log = work / "equivalence.log"
-    status = run_command(f"eqy -f -d {work / 'eqy'} {config}", work, log, 1800)
-    return status == 0
+    if not found or not harness.exists():
+        log.write_text(f"no module in {file} or no harness {harness.relative_to(ROOT)}\n")
+        return False
+    module = found.group(1)
+    proof = work / "miter"
+    proof.mkdir(parents=True, exist_ok=True)
+    for copy, source in (("gold", ROOT / file), ("gate", tree / file)):
+        text = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_{copy}", source.read_text(), count=1)
+        (proof / f"{module}_{copy}.v").write_text(text)
+    others = sorted(path for path in (ROOT / "rtl").rglob("*.v") if path != ROOT / file)
+    sources = [harness, proof / f"{module}_gold.v", proof / f"{module}_gate.v"] + others
+    config = proof / "miter.sby"
+    config.write_text(
+        f"[options]\nmode prove\ndepth {MITER_DEPTH}\n\n"
+        f"[engines]\nsmtbmc {MITER_SOLVER}\n\n"
+        f"[script]\nread_slang -D FORMAL -I . --top {harness.stem} " + " ".join(path.name for path in sources) + "\n"
+        # the table ROMs become logic, and registers without a reset power up at zero in both copies
+        f"prep -top {harness.stem}\nmemory_map\nopt -keepdc -fast\nsetundef -init -zero\ncheck -assert\n\n"
+        "[files]\n" + "\n".join(str(path) for path in sources + [ROOT / "rtl" / "include" / "sacq_defs.vh"]) + "\n")
+    status = run_command(f"sby -f -d {proof / 'run'} {config}", proof, log, MITER_TIMEOUT_S)
+    return status == 0 and "DONE (PASS, rc=0)" in log.read_text(errors="replace")
 
 
 def run_mutant(row, tests, dispositions, out_dir):
@@ -192,7 +202,8 @@ def run_mutant(row, tests, dispositions, out_dir):
         elif kind == "equivalent":
             proved = equivalence(row, tree, work)
             result["status"] = "equivalent" if proved else "survived"
-            result["note"] = reason if proved else "equivalence not proved, see equivalence.log"
+            result["note"] = (f"{reason} Proved by k-induction, depth {MITER_DEPTH}." if proved
+                              else "equivalence not proved, see equivalence.log")
     if result["status"] in ("killed", "equivalent", "waived"):
         shutil.rmtree(tree, ignore_errors=True)
     return result
