@@ -155,9 +155,8 @@ formal:
 	$(FORMAL_SIM) SIM=fourstate
 
 # planted faults, each in a copy of the tree, of the units whose mutants are
-# all killed, proved equivalent or waived; the transform and the sequencer
-# join once their equivalent survivors are proved
-MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/spectrum rtl/detector rtl/fine rtl/common
+# all killed, proved equivalent or waived
+MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common
 
 # each mutant build uses every core itself, so half as many run at once
 MUTANT_JOBS := $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
