@@ -57,8 +57,29 @@ module sacq_fft_delay_ram #(
   // the advance comes from registers that are random until the first reset
   // edge, so the RAM is kept idle in reset
   wire              ram_access = advance && rst_n;
-  wire              ram_write = ~read_phase_reg;
-  wire [ADDR_W-1:0] ram_addr = read_phase_reg ? slot_reg + READ_AHEAD : slot_reg;
+  wire              access_write = ~read_phase_reg;
+  wire [ADDR_W-1:0] access_addr = read_phase_reg ? slot_reg + READ_AHEAD : slot_reg;
+
+  // Between accesses the RAM sees the inputs of its last access, and the
+  // write data of its last write, so that its pins stay still. These copies
+  // have no reset because reset must not move them either.
+  reg               held_write_reg;
+  reg  [ADDR_W-1:0] held_addr_reg;
+  reg  [WORD_W-1:0] held_wdata_reg;
+
+  always @(posedge clk) begin
+    if (ram_access) begin
+      held_write_reg <= access_write;
+      held_addr_reg  <= access_addr;
+    end
+    if (ram_access && access_write) begin
+      held_wdata_reg <= word_reg;
+    end
+  end
+
+  wire              ram_write = ram_access ? access_write : held_write_reg;
+  wire [ADDR_W-1:0] ram_addr = ram_access ? access_addr : held_addr_reg;
+  wire [WORD_W-1:0] ram_wdata = (ram_access && access_write) ? word_reg : held_wdata_reg;
 
   sacq_ram_sp #(
       .DEPTH(WORDS),
@@ -68,7 +89,7 @@ module sacq_fft_delay_ram #(
       .ce   (ram_access),
       .we   (ram_write),
       .addr (ram_addr),
-      .wdata(word_reg),
+      .wdata(ram_wdata),
       .rdata(ram_rdata),
       .sleep(sleep),
       .awake(awake)
