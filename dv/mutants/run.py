@@ -126,12 +126,8 @@ def lint_commands():
 
 
 def equivalence(row, tree, work):
-    """Prove the mutant equal to the original by a sequential miter from reset in SymbiYosys.
-
-    dv/formal/miter_<id>.sv instantiates <module>_gold and <module>_gate, which are the original and the
-    mutated file with the module renamed, drives both with the same inputs from a reset in the first cycle
-    and asserts equal outputs in every cycle. Registers without a reset power up at zero in both copies.
-    Anything but a passed k-induction proof counts as not proved."""
+    """Prove the mutant equal to the original by the sequential miter dv/formal/miter_<id>.sv, which
+    instantiates the original and the mutated module as <module>_gold and <module>_gate."""
     file = row["file"]
     found = re.search(r"^\s*module\s+(\w+)", (ROOT / file).read_text(), re.M)
     harness = ROOT / "dv" / "formal" / f"miter_{row['id'].lower()}.sv"
@@ -152,11 +148,11 @@ def equivalence(row, tree, work):
         f"[options]\nmode prove\ndepth {MITER_DEPTH}\n\n"
         f"[engines]\nsmtbmc {MITER_SOLVER}\n\n"
         f"[script]\nread_slang -D FORMAL -I . --top {harness.stem} " + " ".join(path.name for path in sources) + "\n"
+        # the table ROMs become logic, and registers without a reset power up at zero in both copies
         f"prep -top {harness.stem}\nmemory_map\nopt -keepdc -fast\nsetundef -init -zero\ncheck -assert\n\n"
         "[files]\n" + "\n".join(str(path) for path in sources + [ROOT / "rtl" / "include" / "sacq_defs.vh"]) + "\n")
     status = run_command(f"sby -f -d {proof / 'run'} {config}", proof, log, MITER_TIMEOUT_S)
-    passed = status == 0 and "DONE (PASS, rc=0)" in log.read_text(errors="replace")
-    return passed
+    return status == 0 and "DONE (PASS, rc=0)" in log.read_text(errors="replace")
 
 
 def run_mutant(row, tests, dispositions, out_dir):
