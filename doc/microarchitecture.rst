@@ -258,7 +258,24 @@ During an abort the sequencer pops every queued job and retires an aborted recor
 Power (``sacq_power``)
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each gated unit (resampler, fine bank, and per lane the transform, spectrum unit and detector) is clocked through its own ``sacq_clock_gate``. The power controller runs on the free clock and computes each enable as the OR of the unit's ``busy``, its incoming work, ``flush``, the ``POWER_FORCE`` bit and the core reset, so a unit is clocked in the cycles in which it holds or takes valid data. Incoming work is, for the resampler, a command or a frame start, for a transform the valid sample at its input, for a spectrum unit a forward frame at its transform's output, an inverse frame start or a flag clear, for a detector an inverse frame at its transform's output, and for the fine bank a command. Forward frames are routed to the spectrum unit and inverse frames to the detector, so each is clocked only for its own frames.
+Each gated unit (resampler, fine bank, and per lane the transform, spectrum unit and detector) is clocked through its own ``sacq_clock_gate``. The power controller runs on the free clock and computes each enable as the OR of the unit's ``busy``, its incoming work, ``flush``, the ``POWER_FORCE`` bit and the core reset, so a unit is clocked in the cycles in which it holds or takes valid data. Incoming work is, for a transform the valid sample at its input, for a spectrum unit a forward frame at its transform's output, an inverse frame start or a flag clear, for a detector an inverse frame at its transform's output, and for the fine bank a command. Forward frames are routed to the spectrum unit and inverse frames to the detector, so each is clocked only for its own frames.
+
+The resampler takes ``active`` in place of ``busy``. It accepts the next command as soon as its current frame has left the start delay, reads words of the new frame until its eight-word buffer is full, and then holds the command until the sequencer starts the frame. In the small build it holds set B's first command through the inverse frames of the even rows, and in both builds a code frame waits for the previous job's last inverse frame to start. ``active`` is high only while a word fetch is about to begin, a start travels to the window walk, the walk runs or the three stages behind it hold samples. The resampler's incoming work is an accepted command, a frame start, a granted read request and returned read data, so it is not clocked while it holds a command, waits for a start or a grant, or has reads in flight. The gating moves no frame start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resampler, one job of 21 rows, M = 4 (``make power``)
+     - Output samples
+     - Enabled cycles
+   * - Small build (9 frames)
+     - 18,432
+     - 18,458
+   * - Large build (5 frames)
+     - 10,240
+     - 10,258
+
+Operands are held steady while a unit is idle. The resampler keeps its samples and descriptors from one frame to the next, and a read address moves on to the next word only with a grant. The sequencer changes the resampler's command fields only when it offers a command, and the frame descriptors only with a start. The transform input takes the spectrum unit's frame while that is valid and the resampler's outputs otherwise, so the held values never reach a frame. The bank arbiter and the code RAM clear their read data outside a return, so that data falls to zero once after a return and then holds. The resampler's checker asserts each of these rules at its own clock edges.
 
 The capture gates its own halves. The front-end half clocks its packing and FIFO writes only while a capture is writing. The core half keeps the handshake, flags and the write-pointer synchronizer on the free clock and clocks the FIFO reads and bank writes in bursts, from a FIFO level of 24 words or when every remaining word of the capture is in the FIFO. Both halves are also clocked while either domain's reset holds the crossing.
 
