@@ -43,17 +43,18 @@ module tb_fft_monitor (
 
 endmodule
 
+// the two output sets seen as one, the set telling the direction
 bind sacq_fft tb_fft_monitor u_tb_fft_monitor (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
-    .m_valid(m_valid),
-    .m_first(m_first),
-    .m_last(m_last),
-    .m_index(m_index),
-    .m_re(m_re),
-    .m_im(m_im),
-    .m_tag(m_tag),
-    .m_inverse(m_inverse),
-    .m_sat(m_sat)
+    .m_valid(m_forward_valid || m_inverse_valid),
+    .m_first(m_inverse_valid ? m_inverse_first : m_forward_first),
+    .m_last(m_inverse_valid ? m_inverse_last : m_forward_last),
+    .m_index(m_inverse_valid ? m_inverse_index : m_forward_index),
+    .m_re(m_inverse_valid ? m_inverse_re : m_forward_re),
+    .m_im(m_inverse_valid ? m_inverse_im : m_forward_im),
+    .m_tag(m_inverse_valid ? m_inverse_tag : m_forward_tag),
+    .m_inverse(m_inverse_valid),
+    .m_sat(m_inverse_valid ? m_inverse_sat : m_forward_sat)
 );

@@ -247,8 +247,11 @@ bind sacq_large tb_measure #(
     .fine_cmd_valid(top.fine.s_cmd_valid),
     .transform_busy({top.g_lane[1].fft.busy, top.g_lane[0].fft.busy}),
     .transform_in_valid({top.g_lane[1].fft.s_valid, top.g_lane[0].fft.s_valid}),
-    .transform_out_valid({top.g_lane[1].fft.m_valid, top.g_lane[0].fft.m_valid}),
-    .transform_out_inverse({top.g_lane[1].fft.m_inverse, top.g_lane[0].fft.m_inverse}),
+    .transform_out_valid({
+      top.g_lane[1].fft.m_forward_valid || top.g_lane[1].fft.m_inverse_valid,
+      top.g_lane[0].fft.m_forward_valid || top.g_lane[0].fft.m_inverse_valid
+    }),
+    .transform_out_inverse({top.g_lane[1].fft.m_inverse_valid, top.g_lane[0].fft.m_inverse_valid}),
     .spectrum_busy({top.g_lane[1].spectrum.busy, top.g_lane[0].spectrum.busy}),
     .spectrum_start({
       top.g_lane[1].spectrum.frame_start && top.g_lane[1].spectrum.frame_active,
@@ -294,8 +297,8 @@ bind sacq_small tb_measure #(
     .fine_cmd_valid(top.fine.s_cmd_valid),
     .transform_busy(top.g_lane[0].fft.busy),
     .transform_in_valid(top.g_lane[0].fft.s_valid),
-    .transform_out_valid(top.g_lane[0].fft.m_valid),
-    .transform_out_inverse(top.g_lane[0].fft.m_inverse),
+    .transform_out_valid(top.g_lane[0].fft.m_forward_valid || top.g_lane[0].fft.m_inverse_valid),
+    .transform_out_inverse(top.g_lane[0].fft.m_inverse_valid),
     .spectrum_busy(top.g_lane[0].spectrum.busy),
     .spectrum_start(top.g_lane[0].spectrum.frame_start && top.g_lane[0].spectrum.frame_active),
     .spectrum_clear(|top.g_lane[0].spectrum.clear_bank || top.g_lane[0].spectrum.clear_code),

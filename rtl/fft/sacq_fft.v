@@ -12,15 +12,22 @@ module sacq_fft (
     s_tag,
     s_inverse,
     s_schedule,
-    m_valid,
-    m_first,
-    m_last,
-    m_index,
-    m_re,
-    m_im,
-    m_tag,
-    m_inverse,
-    m_sat
+    m_forward_valid,
+    m_forward_first,
+    m_forward_last,
+    m_forward_index,
+    m_forward_re,
+    m_forward_im,
+    m_forward_tag,
+    m_forward_sat,
+    m_inverse_valid,
+    m_inverse_first,
+    m_inverse_last,
+    m_inverse_index,
+    m_inverse_re,
+    m_inverse_im,
+    m_inverse_tag,
+    m_inverse_sat
 );
 
   `include "sacq_defs.vh"
@@ -38,15 +45,22 @@ module sacq_fft (
   input wire [TAG_W-1:0] s_tag;
   input wire s_inverse;
   input wire [SCHEDULE_W-1:0] s_schedule;
-  output wire m_valid;
-  output wire m_first;
-  output wire m_last;
-  output wire [FFT_LOG2-1:0] m_index;
-  output wire [DATA_W-1:0] m_re;
-  output wire [DATA_W-1:0] m_im;
-  output wire [TAG_W-1:0] m_tag;
-  output wire m_inverse;
-  output wire m_sat;
+  output wire m_forward_valid;
+  output wire m_forward_first;
+  output wire m_forward_last;
+  output wire [FFT_LOG2-1:0] m_forward_index;
+  output wire [DATA_W-1:0] m_forward_re;
+  output wire [DATA_W-1:0] m_forward_im;
+  output wire [TAG_W-1:0] m_forward_tag;
+  output wire m_forward_sat;
+  output wire m_inverse_valid;
+  output wire m_inverse_first;
+  output wire m_inverse_last;
+  output wire [FFT_LOG2-1:0] m_inverse_index;
+  output wire [DATA_W-1:0] m_inverse_re;
+  output wire [DATA_W-1:0] m_inverse_im;
+  output wire [TAG_W-1:0] m_inverse_tag;
+  output wire m_inverse_sat;
 
   // latency from the first input sample to the first output sample
   localparam integer PAIRS = 5;
@@ -105,14 +119,14 @@ module sacq_fft (
 
   // Samples inside, from the input register to the output register. The
   // pipeline advances in every cycle in which this is not zero.
-  reg [OCCUPANCY_W-1:0] occupancy_reg;
-  reg [OCCUPANCY_W-1:0] occupancy_next;
-  reg                   busy_reg;
-  reg                   m_valid_reg;
+  reg  [OCCUPANCY_W-1:0] occupancy_reg;
+  reg  [OCCUPANCY_W-1:0] occupancy_next;
+  reg                    busy_reg;
+  wire                   out_leave;
 
   always @(*) begin
     case ({
-      accept, m_valid_reg
+      accept, out_leave
     })
       2'b10:   occupancy_next = occupancy_reg + 1'b1;
       2'b01:   occupancy_next = occupancy_reg - 1'b1;
@@ -244,50 +258,94 @@ module sacq_fft (
       .m_schedule(last_schedule)
   );
 
-  // output register, re and im swapped back for inverse frames
-  reg               m_first_reg;
-  reg               m_last_reg;
-  reg               m_sat_reg;
-  reg [INDEX_W-1:0] m_index_reg;
-  reg [  TAG_W-1:0] m_tag_reg;
-  reg               m_inverse_reg;
-  reg [ DATA_W-1:0] m_re_reg;
-  reg [ DATA_W-1:0] m_im_reg;
+  // Output registers, one set per direction. A set loads only with the
+  // samples of its own frames, so the unit behind it sees its inputs hold
+  // while frames of the other direction leave.
+  localparam integer DIRECTIONS = 2;
+
+  reg                           frame_inverse_reg;
+  wire [        DIRECTIONS-1:0] out_valid;
+  wire [        DIRECTIONS-1:0] out_first;
+  wire [        DIRECTIONS-1:0] out_last;
+  wire [        DIRECTIONS-1:0] out_sat;
+  wire [DIRECTIONS*INDEX_W-1:0] out_index;
+  wire [ DIRECTIONS*DATA_W-1:0] out_re;
+  wire [ DIRECTIONS*DATA_W-1:0] out_im;
+  wire [  DIRECTIONS*TAG_W-1:0] out_tag;
 
   assign pop = last_valid & last_first;
 
-  wire out_swap = last_first ? head_inverse : m_inverse_reg;
+  wire last_inverse = last_first ? head_inverse : frame_inverse_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      m_valid_reg   <= 1'b0;
-      m_first_reg   <= 1'b0;
-      m_last_reg    <= 1'b0;
-      m_sat_reg     <= 1'b0;
-      m_index_reg   <= {INDEX_W{1'b0}};
-      m_tag_reg     <= {TAG_W{1'b0}};
-      m_inverse_reg <= 1'b0;
-    end else begin
-      m_valid_reg <= last_valid;
-      m_first_reg <= last_valid & last_first;
-      m_last_reg  <= last_valid & last_last;
-      m_sat_reg   <= last_valid & last_last & last_sat;
-      if (last_valid) begin
-        m_index_reg <= last_first ? {INDEX_W{1'b0}} : m_index_reg + 1'b1;
-      end
-      if (pop) begin
-        m_tag_reg     <= head_tag;
-        m_inverse_reg <= head_inverse;
-      end
+    if (!rst_n) begin
+      frame_inverse_reg <= 1'b0;
+    end else if (pop) begin
+      frame_inverse_reg <= head_inverse;
     end
   end
 
-  always @(posedge clk) begin
-    if (last_valid) begin
-      m_re_reg <= out_swap ? last_im : last_re;
-      m_im_reg <= out_swap ? last_re : last_im;
+  genvar direction;
+  generate
+    for (direction = 0; direction < DIRECTIONS; direction = direction + 1) begin : g_output
+      localparam INVERSE = (direction == 1);
+
+      wire               load = last_valid && (last_inverse == INVERSE);
+      reg                valid_reg;
+      reg                first_reg;
+      reg                last_reg;
+      reg                sat_reg;
+      reg  [INDEX_W-1:0] index_reg;
+      reg  [  TAG_W-1:0] tag_reg;
+      reg  [ DATA_W-1:0] re_reg;
+      reg  [ DATA_W-1:0] im_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= load;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          first_reg <= 1'b0;
+          last_reg  <= 1'b0;
+          sat_reg   <= 1'b0;
+          index_reg <= {INDEX_W{1'b0}};
+          tag_reg   <= {TAG_W{1'b0}};
+        end else if (load) begin
+          first_reg <= last_first;
+          last_reg  <= last_last;
+          sat_reg   <= last_last & last_sat;
+          index_reg <= last_first ? {INDEX_W{1'b0}} : index_reg + 1'b1;
+          if (last_first) begin
+            tag_reg <= head_tag;
+          end
+        end
+      end
+
+      // inverse frames went through with re and im swapped
+      always @(posedge clk) begin
+        if (load) begin
+          re_reg <= INVERSE ? last_im : last_re;
+          im_reg <= INVERSE ? last_re : last_im;
+        end
+      end
+
+      assign out_valid[direction] = valid_reg;
+      assign out_first[direction] = first_reg;
+      assign out_last[direction] = last_reg;
+      assign out_sat[direction] = sat_reg;
+      assign out_index[direction*INDEX_W+:INDEX_W] = index_reg;
+      assign out_re[direction*DATA_W+:DATA_W] = re_reg;
+      assign out_im[direction*DATA_W+:DATA_W] = im_reg;
+      assign out_tag[direction*TAG_W+:TAG_W] = tag_reg;
     end
-  end
+  endgenerate
+
+  assign out_leave = |out_valid;
 
   // fifo status for the checker, and the schedule past the last stage
   /* verilator lint_off UNUSEDSIGNAL */
@@ -296,14 +354,21 @@ module sacq_fft (
 
   assign awake = (&pair_awake) & last_awake;
   assign busy = busy_reg;
-  assign m_valid = m_valid_reg;
-  assign m_first = m_first_reg;
-  assign m_last = m_last_reg;
-  assign m_index = m_index_reg;
-  assign m_re = m_re_reg;
-  assign m_im = m_im_reg;
-  assign m_tag = m_tag_reg;
-  assign m_inverse = m_inverse_reg;
-  assign m_sat = m_sat_reg;
+  assign m_forward_valid = out_valid[0];
+  assign m_forward_first = out_first[0];
+  assign m_forward_last = out_last[0];
+  assign m_forward_sat = out_sat[0];
+  assign m_forward_index = out_index[0+:INDEX_W];
+  assign m_forward_re = out_re[0+:DATA_W];
+  assign m_forward_im = out_im[0+:DATA_W];
+  assign m_forward_tag = out_tag[0+:TAG_W];
+  assign m_inverse_valid = out_valid[1];
+  assign m_inverse_first = out_first[1];
+  assign m_inverse_last = out_last[1];
+  assign m_inverse_sat = out_sat[1];
+  assign m_inverse_index = out_index[INDEX_W+:INDEX_W];
+  assign m_inverse_re = out_re[DATA_W+:DATA_W];
+  assign m_inverse_im = out_im[DATA_W+:DATA_W];
+  assign m_inverse_tag = out_tag[TAG_W+:TAG_W];
 
 endmodule

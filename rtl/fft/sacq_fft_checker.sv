@@ -1,33 +1,56 @@
 module sacq_fft_checker #(
     parameter LATENCY = 2095,
-    parameter FRAME   = 2048,
-    parameter TAG_W   = 19,
+    parameter FRAME = 2048,
+    parameter TAG_W = 19,
     parameter INDEX_W = 11,
-    parameter DATA_W  = 16
+    parameter DATA_W = 16,
+    parameter SCHEDULE_W = 11
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire               flush,
-    input wire               sleep,
-    input wire               awake,
-    input wire               busy,
-    input wire               s_valid,
-    input wire               s_first,
-    input wire [  TAG_W-1:0] s_tag,
-    input wire               s_inverse,
-    input wire [ DATA_W-1:0] in_re,
-    input wire [ DATA_W-1:0] in_im,
-    input wire               m_valid,
-    input wire               m_first,
-    input wire               m_last,
-    input wire [INDEX_W-1:0] m_index,
-    input wire [ DATA_W-1:0] m_re,
-    input wire [ DATA_W-1:0] m_im,
-    input wire [  TAG_W-1:0] m_tag,
-    input wire               m_inverse,
-    input wire               m_sat,
-    input wire               descriptor_ready
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  flush,
+    input wire                  sleep,
+    input wire                  awake,
+    input wire                  busy,
+    input wire                  s_valid,
+    input wire                  s_first,
+    input wire [     TAG_W-1:0] s_tag,
+    input wire                  s_inverse,
+    input wire [    DATA_W-1:0] s_re,
+    input wire [    DATA_W-1:0] s_im,
+    input wire [SCHEDULE_W-1:0] s_schedule,
+    input wire [    DATA_W-1:0] in_re,
+    input wire [    DATA_W-1:0] in_im,
+    input wire                  m_forward_valid,
+    input wire                  m_forward_first,
+    input wire                  m_forward_last,
+    input wire [   INDEX_W-1:0] m_forward_index,
+    input wire [    DATA_W-1:0] m_forward_re,
+    input wire [    DATA_W-1:0] m_forward_im,
+    input wire [     TAG_W-1:0] m_forward_tag,
+    input wire                  m_forward_sat,
+    input wire                  m_inverse_valid,
+    input wire                  m_inverse_first,
+    input wire                  m_inverse_last,
+    input wire [   INDEX_W-1:0] m_inverse_index,
+    input wire [    DATA_W-1:0] m_inverse_re,
+    input wire [    DATA_W-1:0] m_inverse_im,
+    input wire [     TAG_W-1:0] m_inverse_tag,
+    input wire                  m_inverse_sat,
+    input wire                  descriptor_ready
 );
+
+  // Both sets seen as one output, the set telling the direction. The
+  // pipeline delivers frames in order, so one queue serves both.
+  wire               m_valid = m_forward_valid || m_inverse_valid;
+  wire               m_inverse = m_inverse_valid;
+  wire               m_first = m_inverse_valid ? m_inverse_first : m_forward_first;
+  wire               m_last = m_inverse_valid ? m_inverse_last : m_forward_last;
+  wire [INDEX_W-1:0] m_index = m_inverse_valid ? m_inverse_index : m_forward_index;
+  wire [ DATA_W-1:0] m_re = m_inverse_valid ? m_inverse_re : m_forward_re;
+  wire [ DATA_W-1:0] m_im = m_inverse_valid ? m_inverse_im : m_forward_im;
+  wire [  TAG_W-1:0] m_tag = m_inverse_valid ? m_inverse_tag : m_forward_tag;
+  wire               m_sat = m_inverse_valid ? m_inverse_sat : m_forward_sat;
 
   typedef struct {
     logic [TAG_W-1:0] tag;
@@ -117,14 +140,20 @@ module sacq_fft_checker #(
 
   // outputs known while valid
   a_m_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_valid))
-  else $error("fft m_valid unknown");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_forward_valid, m_inverse_valid}
+  ))
+  else $error("fft output valid unknown");
+
+  a_one_direction :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_forward_valid && m_inverse_valid))
+  else $error("fft forward and inverse outputs valid together");
 
   a_m_fields_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> !$isunknown(
-      {m_first, m_last, m_index, m_re, m_im, m_tag, m_inverse, m_sat}
+      {m_first, m_last, m_index, m_re, m_im, m_tag, m_sat}
   ))
-  else $error("fft output fields unknown while m_valid");
+  else $error("fft output fields unknown while valid");
 
   a_busy_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(busy))
@@ -139,10 +168,10 @@ module sacq_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !flush && m_valid && !m_last |=> $stable(
       {m_tag, m_inverse}
   ))
-  else $error("fft m_tag or m_inverse changed inside a frame");
+  else $error("fft m_tag or the direction changed inside a frame");
 
   a_sat_with_last :
-  assert property (@(posedge clk) disable iff (!rst_n) m_sat |-> m_valid && m_last)
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_sat |-> m_last)
   else $error("fft m_sat outside m_last");
 
   // descriptor queue never refuses a frame
@@ -179,14 +208,97 @@ module sacq_fft_checker #(
       !flush && (s_valid || busy) |-> awake && !sleep)
   else $error("fft used while its RAMs are not awake");
 
+  // Operands hold outside their transfers: the input outside an input
+  // sample, and each output set outside its own samples.
+  localparam integer INPUT_W = 2 + 2 * DATA_W + TAG_W + SCHEDULE_W;
+  localparam integer OUTPUT_W = 3 + INDEX_W + 2 * DATA_W + TAG_W;
+
+  wire [INPUT_W-1:0] input_fields = {s_first, s_re, s_im, s_tag, s_inverse, s_schedule};
+  wire [OUTPUT_W-1:0] forward_fields = {
+    m_forward_first,
+    m_forward_last,
+    m_forward_index,
+    m_forward_re,
+    m_forward_im,
+    m_forward_tag,
+    m_forward_sat
+  };
+  wire [OUTPUT_W-1:0] inverse_fields = {
+    m_inverse_first,
+    m_inverse_last,
+    m_inverse_index,
+    m_inverse_re,
+    m_inverse_im,
+    m_inverse_tag,
+    m_inverse_sat
+  };
+
+  logic hold_armed;
+  logic [INPUT_W-1:0] input_fields_past;
+  logic [OUTPUT_W-1:0] forward_fields_past;
+  logic [OUTPUT_W-1:0] inverse_fields_past;
+
+  // An operand that is not held fails in every idle cycle, so only the first
+  // failure of each property is printed.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned input_failures = 0;
+  int unsigned forward_failures = 0;
+  int unsigned inverse_failures = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    hold_armed          <= rst_n && !flush;
+    input_fields_past   <= input_fields;
+    forward_fields_past <= forward_fields;
+    inverse_fields_past <= inverse_fields;
+  end
+
+  a_hold_input :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      hold_armed && !s_valid |-> input_fields === input_fields_past)
+  else begin
+    if (input_failures == 0) begin
+      $error("fft input moved without an input sample");
+    end
+    input_failures++;
+  end
+
+  a_hold_forward :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      hold_armed && !m_forward_valid |-> forward_fields === forward_fields_past)
+  else begin
+    if (forward_failures == 0) begin
+      $error("fft forward output moved without a forward sample");
+    end
+    forward_failures++;
+  end
+
+  a_hold_inverse :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      hold_armed && !m_inverse_valid |-> inverse_fields === inverse_fields_past)
+  else begin
+    if (inverse_failures == 0) begin
+      $error("fft inverse output moved without an inverse sample");
+    end
+    inverse_failures++;
+  end
+
+  final begin
+    if (input_failures + forward_failures + inverse_failures > 1) begin
+      $display("%m: %0d input, %0d forward and %0d inverse hold failures", input_failures,
+               forward_failures, inverse_failures);
+    end
+  end
+
 endmodule
 
 bind sacq_fft sacq_fft_checker #(
-    .LATENCY(FFT_LATENCY),
-    .FRAME  (FFT_N),
-    .TAG_W  (TAG_W),
-    .INDEX_W(FFT_LOG2),
-    .DATA_W (DATA_W)
+    .LATENCY   (FFT_LATENCY),
+    .FRAME     (FFT_N),
+    .TAG_W     (TAG_W),
+    .INDEX_W   (FFT_LOG2),
+    .DATA_W    (DATA_W),
+    .SCHEDULE_W(SCHEDULE_W)
 ) u_fft_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -198,16 +310,26 @@ bind sacq_fft sacq_fft_checker #(
     .s_first         (s_first),
     .s_tag           (s_tag),
     .s_inverse       (s_inverse),
+    .s_re            (s_re),
+    .s_im            (s_im),
+    .s_schedule      (s_schedule),
     .in_re           (in_re_reg),
     .in_im           (in_im_reg),
-    .m_valid         (m_valid),
-    .m_first         (m_first),
-    .m_last          (m_last),
-    .m_index         (m_index),
-    .m_re            (m_re),
-    .m_im            (m_im),
-    .m_tag           (m_tag),
-    .m_inverse       (m_inverse),
-    .m_sat           (m_sat),
+    .m_forward_valid (m_forward_valid),
+    .m_forward_first (m_forward_first),
+    .m_forward_last  (m_forward_last),
+    .m_forward_index (m_forward_index),
+    .m_forward_re    (m_forward_re),
+    .m_forward_im    (m_forward_im),
+    .m_forward_tag   (m_forward_tag),
+    .m_forward_sat   (m_forward_sat),
+    .m_inverse_valid (m_inverse_valid),
+    .m_inverse_first (m_inverse_first),
+    .m_inverse_last  (m_inverse_last),
+    .m_inverse_index (m_inverse_index),
+    .m_inverse_re    (m_inverse_re),
+    .m_inverse_im    (m_inverse_im),
+    .m_inverse_tag   (m_inverse_tag),
+    .m_inverse_sat   (m_inverse_sat),
     .descriptor_ready(descriptor_ready)
 );

@@ -10,7 +10,6 @@ module sacq_spectrum (
     s_re,
     s_im,
     s_tag,
-    s_inverse,
     clear_bank,
     clear_code,
     bank_written,
@@ -81,7 +80,6 @@ module sacq_spectrum (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TAG_W-1:0] s_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire s_inverse;
 
   input wire [BANKS-1:0] clear_bank;
   input wire clear_code;
@@ -120,7 +118,7 @@ module sacq_spectrum (
   wire [BLOCK_W-1:0] input_block = s_tag[TAG_BLOCK_LSB+:BLOCK_W];
   wire input_code = (input_type == FRAME_CODE) && (HAS_CODE != 0);
   wire input_signal = (input_type == FRAME_SIGNAL) && ({1'b0, input_block} < BANK_COUNT);
-  wire first_taken = s_valid && s_first && !s_inverse && (input_code || input_signal);
+  wire first_taken = s_valid && s_first && (input_code || input_signal);
 
   reg in_frame_reg;
   reg in_code_reg;

@@ -10,7 +10,6 @@ module sacq_spectrum_checker (
     s_re,
     s_im,
     s_tag,
-    s_inverse,
     bank_written,
     code_written,
     frame_start,
@@ -66,7 +65,6 @@ module sacq_spectrum_checker (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TAG_W-1:0] s_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire s_inverse;
   input wire [BANKS-1:0] bank_written;
   input wire code_written;
   input wire frame_start;
@@ -111,7 +109,7 @@ module sacq_spectrum_checker (
 
   // forward frames
   a_signal_bank :
-  assert property (s_valid && s_first && !s_inverse && input_type == FRAME_SIGNAL |->
+  assert property (s_valid && s_first && input_type == FRAME_SIGNAL |->
       32'(input_block) < BANKS)
   else $error("forward frame for a signal bank that does not exist");
 
@@ -192,10 +190,10 @@ module sacq_spectrum_checker (
   // Operands hold outside their transfers: the transform output outside a
   // forward sample, the frame fields outside a start, and on lane 1 the
   // code spectrum outside the cycle that registers it.
-  localparam integer SAMPLE_INPUTS_W = 3 + FFT_LOG2 + 2 * DATA_W + TAG_W;
+  localparam integer SAMPLE_INPUTS_W = 2 + FFT_LOG2 + 2 * DATA_W + TAG_W;
   localparam integer FRAME_INPUTS_W = 1 + BLOCK_W + ROTATION_W + SHIFT_W + TAG_W + SCHEDULE_W;
 
-  wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag, s_inverse};
+  wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag};
   wire [FRAME_INPUTS_W-1:0] frame_inputs = {frame_active, frame_block, frame_rotation, frame_prod_shift,
       frame_tag, frame_schedule};
   wire [2*DATA_W-1:0] code_inputs = {s_code_re, s_code_im};
@@ -271,7 +269,6 @@ bind sacq_spectrum sacq_spectrum_checker #(
     .s_re            (s_re),
     .s_im            (s_im),
     .s_tag           (s_tag),
-    .s_inverse       (s_inverse),
     .bank_written    (bank_written),
     .code_written    (code_written),
     .frame_start     (frame_start),

@@ -589,29 +589,44 @@ module sacq_top #(
       wire [DATA_W-1:0] sp_code_im;
       wire lane_code_written;
 
-      // transform input, one producer at a time
-      wire fft_in_valid = forward_valid || sp_valid;
-      wire fft_in_first = sp_valid ? sp_first : rs_first;
-      wire [DATA_W-1:0] fft_in_re = sp_valid ? sp_re : forward_re;
-      wire [DATA_W-1:0] fft_in_im = sp_valid ? sp_im : forward_im;
-      wire [TAG_W-1:0] fft_in_tag = sp_valid ? sp_tag : forward_tag;
-      wire fft_in_inverse = sp_valid && sp_inverse;
-      wire [SCHEDULE_W-1:0] fft_in_schedule = sp_valid ? sp_schedule : rs_schedule;
+      // Transform input, one producer at a time. Between samples the
+      // transform is given its last sample again from a copy, because a
+      // producer's outputs can move while it has nothing for this lane.
+      localparam integer FFT_IN_W = 2 + 2 * DATA_W + TAG_W + SCHEDULE_W;
 
-      wire fft_valid;
-      wire fft_first;
-      wire fft_last;
-      wire [FFT_LOG2-1:0] fft_index;
-      wire [DATA_W-1:0] fft_re;
-      wire [DATA_W-1:0] fft_im;
-      wire [TAG_W-1:0] fft_tag;
-      wire fft_inverse;
-      wire fft_sat;
+      wire fft_in_valid = forward_valid || sp_valid;
+      wire [FFT_IN_W-1:0] fft_in_offered = sp_valid ?
+          {sp_first, sp_re, sp_im, sp_tag, sp_inverse, sp_schedule} :
+          {rs_first, forward_re, forward_im, forward_tag, 1'b0, rs_schedule};
+      reg [FFT_IN_W-1:0] fft_in_held_reg;
+      wire fft_in_first;
+      wire [DATA_W-1:0] fft_in_re;
+      wire [DATA_W-1:0] fft_in_im;
+      wire [TAG_W-1:0] fft_in_tag;
+      wire fft_in_inverse;
+      wire [SCHEDULE_W-1:0] fft_in_schedule;
+
+      assign {fft_in_first, fft_in_re, fft_in_im, fft_in_tag, fft_in_inverse, fft_in_schedule} =
+          fft_in_valid ? fft_in_offered : fft_in_held_reg;
 
       // forward frames go to the spectrum unit and inverse frames to the
-      // detector, each of which is clocked only for its own frames
-      wire fft_forward = fft_valid && !fft_inverse;
-      wire fft_inverse_valid = fft_valid && fft_inverse;
+      // detector, each from its own output registers
+      wire fft_forward_valid;
+      wire fft_forward_first;
+      wire fft_forward_last;
+      wire [FFT_LOG2-1:0] fft_forward_index;
+      wire [DATA_W-1:0] fft_forward_re;
+      wire [DATA_W-1:0] fft_forward_im;
+      wire [TAG_W-1:0] fft_forward_tag;
+      wire fft_forward_sat;
+      wire fft_inverse_valid;
+      wire fft_inverse_first;
+      wire fft_inverse_last;
+      wire [FFT_LOG2-1:0] fft_inverse_index;
+      wire [DATA_W-1:0] fft_inverse_re;
+      wire [DATA_W-1:0] fft_inverse_im;
+      wire [TAG_W-1:0] fft_inverse_tag;
+      wire fft_inverse_sat;
       wire fft_awake;
       wire sp_awake;
       wire det_awake;
@@ -642,40 +657,54 @@ module sacq_top #(
           .GCK(detector_clk)
       );
 
+      always @(posedge transform_clk) begin
+        if (fft_in_valid) begin
+          fft_in_held_reg <= fft_in_offered;
+        end
+      end
+
       assign lane_awake[lane] = fft_awake && sp_awake && det_awake;
       assign fft_incoming[lane] = fft_in_valid;
-      assign sp_incoming[lane] = fft_forward || sp_frame_start
+      assign sp_incoming[lane] = fft_forward_valid || sp_frame_start
           || (|sp_clear_bank[lane*BANKS+:BANKS]) || sp_clear_code;
       assign det_incoming[lane] = fft_inverse_valid;
 
       sacq_fft fft (
-          .clk       (transform_clk),
-          .rst_n     (core_rst_n),
-          .flush     (seq_flush),
-          .sleep     (transform_sleep[lane]),
-          .awake     (fft_awake),
-          .busy      (fft_busy[lane]),
-          .s_valid   (fft_in_valid),
-          .s_first   (fft_in_first),
-          .s_re      (fft_in_re),
-          .s_im      (fft_in_im),
-          .s_tag     (fft_in_tag),
-          .s_inverse (fft_in_inverse),
-          .s_schedule(fft_in_schedule),
-          .m_valid   (fft_valid),
-          .m_first   (fft_first),
-          .m_last    (fft_last),
-          .m_index   (fft_index),
-          .m_re      (fft_re),
-          .m_im      (fft_im),
-          .m_tag     (fft_tag),
-          .m_inverse (fft_inverse),
-          .m_sat     (fft_sat)
+          .clk            (transform_clk),
+          .rst_n          (core_rst_n),
+          .flush          (seq_flush),
+          .sleep          (transform_sleep[lane]),
+          .awake          (fft_awake),
+          .busy           (fft_busy[lane]),
+          .s_valid        (fft_in_valid),
+          .s_first        (fft_in_first),
+          .s_re           (fft_in_re),
+          .s_im           (fft_in_im),
+          .s_tag          (fft_in_tag),
+          .s_inverse      (fft_in_inverse),
+          .s_schedule     (fft_in_schedule),
+          .m_forward_valid(fft_forward_valid),
+          .m_forward_first(fft_forward_first),
+          .m_forward_last (fft_forward_last),
+          .m_forward_index(fft_forward_index),
+          .m_forward_re   (fft_forward_re),
+          .m_forward_im   (fft_forward_im),
+          .m_forward_tag  (fft_forward_tag),
+          .m_forward_sat  (fft_forward_sat),
+          .m_inverse_valid(fft_inverse_valid),
+          .m_inverse_first(fft_inverse_first),
+          .m_inverse_last (fft_inverse_last),
+          .m_inverse_index(fft_inverse_index),
+          .m_inverse_re   (fft_inverse_re),
+          .m_inverse_im   (fft_inverse_im),
+          .m_inverse_tag  (fft_inverse_tag),
+          .m_inverse_sat  (fft_inverse_sat)
       );
 
-      assign fft_out_last[lane] = fft_valid && fft_last;
-      assign fft_out_sat[lane] = fft_sat;
-      assign fft_out_tag[lane*TAG_W+:TAG_W] = fft_tag;
+      assign fft_out_last[lane] = (fft_forward_valid && fft_forward_last) ||
+          (fft_inverse_valid && fft_inverse_last);
+      assign fft_out_sat[lane] = fft_inverse_valid ? fft_inverse_sat : fft_forward_sat;
+      assign fft_out_tag[lane*TAG_W+:TAG_W] = fft_inverse_valid ? fft_inverse_tag : fft_forward_tag;
 
       sacq_spectrum #(
           .BANKS   (BANKS),
@@ -685,14 +714,13 @@ module sacq_top #(
           .rst_n           (core_rst_n),
           .flush           (seq_flush),
           .busy            (sp_busy[lane]),
-          .s_valid         (fft_forward),
-          .s_first         (fft_first),
-          .s_last          (fft_last),
-          .s_index         (fft_index),
-          .s_re            (fft_re),
-          .s_im            (fft_im),
-          .s_tag           (fft_tag),
-          .s_inverse       (fft_inverse),
+          .s_valid         (fft_forward_valid),
+          .s_first         (fft_forward_first),
+          .s_last          (fft_forward_last),
+          .s_index         (fft_forward_index),
+          .s_re            (fft_forward_re),
+          .s_im            (fft_forward_im),
+          .s_tag           (fft_forward_tag),
           .clear_bank      (sp_clear_bank[lane*BANKS+:BANKS]),
           .clear_code      (sp_clear_code),
           .bank_written    (sp_bank_written[lane*BANKS+:BANKS]),
@@ -745,12 +773,12 @@ module sacq_top #(
           .awake           (det_awake),
           .busy            (det_busy[lane]),
           .s_valid         (fft_inverse_valid),
-          .s_first         (fft_first),
-          .s_last          (fft_last),
-          .s_index         (fft_index),
-          .s_re            (fft_re),
-          .s_im            (fft_im),
-          .s_tag           (fft_tag),
+          .s_first         (fft_inverse_first),
+          .s_last          (fft_inverse_last),
+          .s_index         (fft_inverse_index),
+          .s_re            (fft_inverse_re),
+          .s_im            (fft_inverse_im),
+          .s_tag           (fft_inverse_tag),
           .m_row_valid     (det_row_valid[lane]),
           .m_row_index     (det_row_index[lane*ROW_INDEX_W+:ROW_INDEX_W]),
           .m_row_job       (det_row_job[lane]),
