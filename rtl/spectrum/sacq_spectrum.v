@@ -21,6 +21,7 @@ module sacq_spectrum (
     frame_prod_shift,
     frame_tag,
     frame_schedule,
+    export_code,
     m_valid,
     m_first,
     m_last,
@@ -93,6 +94,7 @@ module sacq_spectrum (
   input wire [SHIFT_W-1:0] frame_prod_shift;
   input wire [TAG_W-1:0] frame_tag;
   input wire [SCHEDULE_W-1:0] frame_schedule;
+  input wire export_code;
 
   output wire m_valid;
   output wire m_first;
@@ -216,6 +218,7 @@ module sacq_spectrum (
   wire start = frame_start && !flush;
   wire begin_read;
   wire begin_active;
+  wire begin_export;
   wire [BLOCK_W-1:0] begin_block;
   wire [ROTATION_W-1:0] begin_rotation;
   wire [SHIFT_W-1:0] begin_shift;
@@ -235,6 +238,7 @@ module sacq_spectrum (
     if (START_DELAY > 0) begin : g_start_delay
       reg [START_DELAY-1:0] start_delay_reg;
       reg active_reg;
+      reg export_reg;
       reg [BLOCK_W-1:0] block_reg;
       reg [ROTATION_W-1:0] rotation_reg;
       reg [SHIFT_W-1:0] shift_reg;
@@ -254,6 +258,7 @@ module sacq_spectrum (
       always @(posedge clk) begin
         if (start) begin
           active_reg   <= frame_active;
+          export_reg   <= export_code;
           block_reg    <= frame_block;
           rotation_reg <= frame_rotation;
           shift_reg    <= frame_prod_shift;
@@ -262,6 +267,7 @@ module sacq_spectrum (
 
       assign begin_read = start_delay_reg[START_DELAY-1] && !flush;
       assign begin_active = active_reg;
+      assign begin_export = export_reg;
       assign begin_block = block_reg;
       assign begin_rotation = rotation_reg;
       assign begin_shift = shift_reg;
@@ -272,6 +278,7 @@ module sacq_spectrum (
     end else begin : g_start_direct
       assign begin_read = start;
       assign begin_active = frame_active;
+      assign begin_export = export_code;
       assign begin_block = frame_block;
       assign begin_rotation = frame_rotation;
       assign begin_shift = frame_prod_shift;
@@ -430,9 +437,43 @@ module sacq_spectrum (
       wire unused_code_input = ^{s_code_re, s_code_im};
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign m_code_re = code_rdata[WORD_W-1:DATA_W];
-      assign m_code_im = code_rdata[DATA_W-1:0];
+      // Export to lane 1. The word follows the read data only in frames that
+      // lane 1 takes part in, and holds in the others, so that lane 1's code
+      // inputs stay still in rounds where it has no row.
+      reg export_run_reg;
+      reg [1:0] export_tail_reg;
+      reg [WORD_W-1:0] export_held_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          export_run_reg  <= 1'b0;
+          export_tail_reg <= 2'b00;
+        end else begin
+          if (read_begin) begin
+            export_run_reg <= begin_export;
+          end
+          export_tail_reg <= {export_tail_reg[0], read_run_reg && export_run_reg};
+        end
+      end
+
+      wire export_live = export_tail_reg[1];
+
+      always @(posedge clk) begin
+        if (export_live) begin
+          export_held_reg <= code_rdata;
+        end
+      end
+
+      wire [WORD_W-1:0] export_word = export_live ? code_rdata : export_held_reg;
+
+      assign m_code_re = export_word[WORD_W-1:DATA_W];
+      assign m_code_im = export_word[DATA_W-1:0];
     end else begin : g_no_code
+      // only lane 0 exports its code spectrum
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_export = begin_export;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign code_rdata = {s_code_re, s_code_im};
       assign code_awake = 1'b1;
       assign m_code_re  = {DATA_W{1'b0}};

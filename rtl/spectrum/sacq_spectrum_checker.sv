@@ -19,6 +19,7 @@ module sacq_spectrum_checker (
     frame_prod_shift,
     frame_tag,
     frame_schedule,
+    export_code,
     s_code_re,
     s_code_im,
     code_taken,
@@ -74,6 +75,7 @@ module sacq_spectrum_checker (
   input wire [SHIFT_W-1:0] frame_prod_shift;
   input wire [TAG_W-1:0] frame_tag;
   input wire [SCHEDULE_W-1:0] frame_schedule;
+  input wire export_code;
   input wire [DATA_W-1:0] s_code_re;
   input wire [DATA_W-1:0] s_code_im;
   input wire code_taken;
@@ -191,11 +193,11 @@ module sacq_spectrum_checker (
   // forward sample, the frame fields outside a start, and on lane 1 the
   // code spectrum outside the cycle that registers it.
   localparam integer SAMPLE_INPUTS_W = 2 + FFT_LOG2 + 2 * DATA_W + TAG_W;
-  localparam integer FRAME_INPUTS_W = 1 + BLOCK_W + ROTATION_W + SHIFT_W + TAG_W + SCHEDULE_W;
+  localparam integer FRAME_INPUTS_W = 2 + BLOCK_W + ROTATION_W + SHIFT_W + TAG_W + SCHEDULE_W;
 
   wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag};
-  wire [FRAME_INPUTS_W-1:0] frame_inputs = {frame_active, frame_block, frame_rotation, frame_prod_shift,
-      frame_tag, frame_schedule};
+  wire [FRAME_INPUTS_W-1:0] frame_inputs = {frame_active, export_code, frame_block, frame_rotation,
+      frame_prod_shift, frame_tag, frame_schedule};
   wire [2*DATA_W-1:0] code_inputs = {s_code_re, s_code_im};
 
   logic hold_armed;
@@ -278,6 +280,7 @@ bind sacq_spectrum sacq_spectrum_checker #(
     .frame_prod_shift(frame_prod_shift),
     .frame_tag       (frame_tag),
     .frame_schedule  (frame_schedule),
+    .export_code     (export_code),
     .s_code_re       (s_code_re),
     .s_code_im       (s_code_im),
     .code_taken      (data_valid_reg),

@@ -732,6 +732,7 @@ module sacq_top #(
           .frame_prod_shift(sp_frame_prod_shift),
           .frame_tag       (sp_frame_tag[lane*TAG_W+:TAG_W]),
           .frame_schedule  (sp_frame_schedule),
+          .export_code     ((LANES > 1) && (lane == 0) && sp_frame_active[LANES-1]),
           .m_valid         (sp_valid),
           .m_first         (sp_first),
           .m_last          (sp_last),
