@@ -16,5 +16,4 @@ rtl/fft/sacq_fft_twiddle_rom.v
 rtl/common/sacq_fifo_checker.sv
 rtl/common/sacq_ram_checker.sv
 rtl/fft/sacq_fft_checker.sv
-rtl/fft/sacq_fft_delay_checker.sv
 dv/tb/fft/tb_fft.sv
