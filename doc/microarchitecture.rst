@@ -211,7 +211,53 @@ Within a pass the blocks come in order from 0, so the carrier phase runs on from
 Transform (``sacq_fft``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Input ``s_valid``, ``s_first``, ``s_re``, ``s_im``, ``s_tag``, ``s_inverse``, ``s_schedule`` (the last three with ``s_first``), and output ``m_valid``, ``m_first``, ``m_last``, ``m_index`` (arrival position ``p``), ``m_re``, ``m_im``, ``m_tag``, ``m_inverse``, ``m_sat`` (with ``m_last``: the frame saturated). The pipeline advances every cycle while it holds valid data, so gaps between frames are allowed and a frame leaves ``FFT_LATENCY`` (2,095) cycles after it entered, at one sample per cycle. There is no back-pressure. ``flush`` and ``busy`` as in Conventions.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_valid``, ``s_first``
+     - in
+     - 1
+     - Input sample, first sample of a frame
+   * - ``s_re``, ``s_im``
+     - in
+     - 16
+     - Input sample
+   * - ``s_tag``, ``s_inverse``, ``s_schedule``
+     - in
+     - ``TAG_W``, 1, 11
+     - Descriptor, read with ``s_first``
+   * - ``m_forward_valid``, ``m_forward_first``, ``m_forward_last``
+     - out
+     - 1
+     - Forward frame output timing
+   * - ``m_forward_index``
+     - out
+     - 11
+     - Arrival position ``p``
+   * - ``m_forward_re``, ``m_forward_im``
+     - out
+     - 16
+     - Output sample
+   * - ``m_forward_tag``
+     - out
+     - ``TAG_W``
+     - Descriptor of the frame
+   * - ``m_forward_sat``
+     - out
+     - 1
+     - With ``m_forward_last``, the frame saturated
+   * - ``m_inverse_valid`` ... ``m_inverse_sat``
+     - out
+     - as above
+     - The same set for inverse frames
+
+Forward frames leave on the ``m_forward_*`` set, which feeds the spectrum unit, and inverse frames on the ``m_inverse_*`` set, which feeds the detector. A set loads only with the samples of its own frames and keeps its last sample, with its ``first``, ``last`` and ``sat`` flags, until its next frame, so every field is read with its own valid. At most one set is valid in a cycle. The pipeline advances every cycle while it holds valid data, so gaps between frames are allowed and a frame leaves ``FFT_LATENCY`` (2,095) cycles after it entered, at one sample per cycle. There is no back-pressure. ``flush`` and ``busy`` as in Conventions.
+
+The input ports hold between samples. In each lane ``sacq_top`` passes the sample of whichever producer is valid and otherwise repeats the last sample from a copy register, because the idle producer's outputs still move (the spectrum unit returns its outputs to zero after a frame, and the lane 1 resampler outputs change with frames that lane 1 does not take).
 
 The latency is the input and output registers, the 2,047 cycles of the delay lines, one cycle for each of the 11 butterflies and 7 for each of the 5 twiddle multipliers. A twiddle multiplier forms the product of ``(a, b)`` and ``(c, d)`` from three real products, ``re = c (a + b) - b (c + d)`` and ``im = c (a + b) + a (d - c)``, which are exact in integers, so the result is the specified one. It takes one cycle for the table, one for the signs, one for the operand sums, one for the partial products, one for the products, one for the sums and one for rounding and saturation. Each operand register feeds one multiply, which keeps its fan-out low enough for the clock.
 
@@ -220,7 +266,9 @@ The input register and the data registers of the butterflies and twiddle multipl
 Spectrum (``sacq_spectrum``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Parameters ``BANKS`` and ``HAS_CODE`` (1 on lane 0). Inputs: the lane's transform output (forward frames are written, inverse frames ignored), ``clear_bank`` (``BANKS`` bits) and ``clear_code`` pulses from the sequencer, and the inverse frame start: ``frame_start``, ``frame_active`` (this lane produces a frame), ``frame_block``, ``frame_rotation`` (signed 4 bits), ``frame_prod_shift`` (5 bits), ``frame_tag``, ``frame_schedule``. Outputs: ``bank_written``, ``code_written``, the frame (``m_valid``, ``m_first``, ``m_last``, ``m_re``, ``m_im``, ``m_tag``, ``m_schedule``) and ``m_sat`` with ``m_last`` (a product saturated). Lane 0 reads its code spectrum whenever either lane runs an inverse frame and exports the read data on ``m_code_re`` and ``m_code_im``, and lane 1 takes it on ``s_code_re`` and ``s_code_im`` in the cycle its own signal read data is registered, which is the same cycle because both lanes start together.
+Parameters ``BANKS`` and ``HAS_CODE`` (1 on lane 0). Inputs: the forward output set of the lane's transform, ``clear_bank`` (``BANKS`` bits) and ``clear_code`` pulses from the sequencer, and the inverse frame start: ``frame_start``, ``frame_active`` (this lane produces a frame), ``frame_block``, ``frame_rotation`` (signed 4 bits), ``frame_prod_shift`` (5 bits), ``frame_tag``, ``frame_schedule`` and ``export_code`` (lane 1 takes part in the frame). Outputs: ``bank_written``, ``code_written``, the frame (``m_valid``, ``m_first``, ``m_last``, ``m_re``, ``m_im``, ``m_tag``, ``m_schedule``) and ``m_sat`` with ``m_last`` (a product saturated).
+
+Lane 0 reads its code spectrum whenever either lane runs an inverse frame. In frames started with ``export_code``, which ``sacq_top`` drives from lane 1's ``frame_active``, it exports the read data on ``m_code_re`` and ``m_code_im``, and in other frames these keep the last exported word. Lane 1 takes the word on ``s_code_re`` and ``s_code_im`` in the cycle its own signal read data is registered, which is the same cycle because both lanes start together. ``export_code`` is low on lane 1 and in the small build.
 
 Detector (``sacq_detector``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
