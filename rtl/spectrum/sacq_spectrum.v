@@ -701,9 +701,7 @@ module sacq_spectrum (
   wire [DATA_W-1:0] limited_im = im_high ? max_value : im_low ? min_value : scaled_im[DATA_W-1:0];
   wire sample_sat = re_high || re_low || im_high || im_low;
 
-  // output register
-  // Every output is zero outside a frame because the producers of a lane
-  // meet in an OR at the transform input.
+  // output register, zero outside a frame
   reg out_valid_reg;
   reg out_first_reg;
   reg out_last_reg;

@@ -168,7 +168,7 @@ module sacq_spectrum_checker (
   assert property ((m_first || m_last) |-> m_valid)
   else $error("frame mark without m_valid");
 
-  // outputs are ORed with the other producer of the lane
+  // outputs zero outside a frame
   a_idle_zero :
   assert property (!m_valid |-> ({m_re, m_im} == '0))
   else $error("sample outputs not zero outside a frame");
