@@ -1,9 +1,11 @@
 module sacq_carrier_nco (
     clk,
+    rst_n,
+    flush,
     load,
     restart,
-    advance,
-    short_window,
+    advance_next,
+    short_next,
     step,
     phase_msbs
 );
@@ -16,10 +18,12 @@ module sacq_carrier_nco (
   localparam integer MSB_W = WINDOW_SAMPLES * TRIG_W;
 
   input wire clk;
+  input wire rst_n;
+  input wire flush;
   input wire load;
   input wire restart;
-  input wire advance;
-  input wire short_window;
+  input wire advance_next;
+  input wire short_next;
   input wire [NCO_W-1:0] step;
   output wire [MSB_W-1:0] phase_msbs;
 
@@ -46,7 +50,22 @@ module sacq_carrier_nco (
     end
   end
 
-  wire [NCO_W-1:0] increment = short_window ? step_x7_reg : step_reg << 3;
+  // increment of the next cycle
+  // The increment is registered and is zero while the walk stands, so the
+  // phase adders have no enable and no window flag fans out into them.
+  reg [NCO_W-1:0] increment_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || !advance_next) begin
+      increment_reg <= {NCO_W{1'b0}};
+    end else if (load) begin
+      increment_reg <= step_x8;
+    end else if (short_next) begin
+      increment_reg <= step_x7_reg;
+    end else begin
+      increment_reg <= step_reg << 3;
+    end
+  end
 
   // one accumulator per window position
   genvar position;
@@ -57,8 +76,8 @@ module sacq_carrier_nco (
       always @(posedge clk) begin
         if (load && restart) begin
           phase_reg <= multiples[position*NCO_W+:NCO_W];
-        end else if (advance) begin
-          phase_reg <= phase_reg + increment;
+        end else begin
+          phase_reg <= phase_reg + increment_reg;
         end
       end
 

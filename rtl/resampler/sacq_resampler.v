@@ -72,11 +72,13 @@ module sacq_resampler (
   localparam integer LAST_CODE_WORD_INDEX = CODE_WORDS_PER_SLOT - 1;
   localparam integer LAST_OUTPUT_INDEX = FFT_N - 1;
   localparam integer SHORT_OUTPUT_INDEX = RESAMPLE_DEN - 1;
+  localparam integer BEFORE_SHORT_INDEX = RESAMPLE_DEN - 2;
   localparam integer SHORT_WINDOW_SAMPLES = WINDOW_SAMPLES - 1;
   localparam [BANK_ADDR_W-1:0] LAST_BANK_WORD = LAST_BANK_WORD_INDEX[BANK_ADDR_W-1:0];
   localparam [CODE_ADDR_W-1:0] LAST_CODE_WORD = LAST_CODE_WORD_INDEX[CODE_ADDR_W-1:0];
   localparam [FFT_LOG2-1:0] LAST_OUTPUT = LAST_OUTPUT_INDEX[FFT_LOG2-1:0];
   localparam [SHORT_PERIOD_W-1:0] SHORT_OUTPUT = SHORT_OUTPUT_INDEX[SHORT_PERIOD_W-1:0];
+  localparam [SHORT_PERIOD_W-1:0] BEFORE_SHORT = BEFORE_SHORT_INDEX[SHORT_PERIOD_W-1:0];
   localparam [SAMPLE_INDEX_W-1:0] LONG_ADVANCE = WINDOW_SAMPLES[SAMPLE_INDEX_W-1:0];
   localparam [SAMPLE_INDEX_W-1:0] SHORT_ADVANCE = SHORT_WINDOW_SAMPLES[SAMPLE_INDEX_W-1:0];
   localparam [COUNT_W-1:0] BUFFER_FULL = BUFFER_WORDS[COUNT_W-1:0];
@@ -415,18 +417,24 @@ module sacq_resampler (
   );
 
   // carrier phases
+  // The NCOs take the walk's state of the next cycle and register it.
   wire nco_load = init && !cmd_code_reg;
   wire nco_restart = cmd_restart_reg;
-  wire nco_advance = run_reg && !code_reg;
+  wire run_next = init || (run_reg && !last_output);
+  wire code_next = init ? cmd_code_reg : code_reg;
+  wire nco_advance_next = run_next && !code_next;
+  wire nco_short_next = !init && (output_reg[SHORT_PERIOD_W-1:0] == BEFORE_SHORT);
   wire [PHASE_MSB_W-1:0] phase_msbs_a;
   wire [PHASE_MSB_W-1:0] phase_msbs_b;
 
   sacq_carrier_nco u_nco_a (
       .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
       .load        (nco_load),
       .restart     (nco_restart),
-      .advance     (nco_advance),
-      .short_window(short_window),
+      .advance_next(nco_advance_next),
+      .short_next  (nco_short_next),
       .step        (cmd_step_a_reg),
       .phase_msbs  (phase_msbs_a)
   );
@@ -490,10 +498,12 @@ module sacq_resampler (
 
       sacq_carrier_nco u_nco_b (
           .clk         (clk),
+          .rst_n       (rst_n),
+          .flush       (flush),
           .load        (nco_load),
           .restart     (nco_restart),
-          .advance     (nco_advance),
-          .short_window(short_window),
+          .advance_next(nco_advance_next),
+          .short_next  (nco_short_next),
           .step        (cmd_step_b_reg),
           .phase_msbs  (phase_msbs_b)
       );
