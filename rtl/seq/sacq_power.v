@@ -146,6 +146,25 @@ module sacq_power (
   output wire [BANKS-1:0] spectrum_bank_enable;
   output wire [LANES-1:0] transform_sleep;
 
+  // pushes, registered
+  // A push is decoded from the APB address in the same cycle, so it is
+  // registered before it reaches the counters. A job retires long after
+  // the cycle this costs.
+  reg push_reg;
+  reg [M_W-1:0] push_m_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_reg   <= 1'b0;
+      push_m_reg <= {M_W{1'b0}};
+    end else begin
+      push_reg <= job_push;
+      if (job_push) begin
+        push_m_reg <= job_push_m;
+      end
+    end
+  end
+
   // Ms of the pending jobs, oldest first
   // Records retire in push order, so the head is the M of the next
   // retirement.
@@ -161,9 +180,9 @@ module sacq_power (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
-      .s_valid(job_push),
+      .s_valid(push_reg),
       .s_ready(pending_ready),
-      .s_data (job_push_m),
+      .s_data (push_m_reg),
       .m_valid(pending_valid),
       .m_ready(job_retire),
       .m_data (retire_m),
@@ -183,7 +202,7 @@ module sacq_power (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_need
       localparam [M_W-1:0] BANK_INDEX = bank;
-      wire add = job_push && (job_push_m > BANK_INDEX);
+      wire add = push_reg && (push_m_reg > BANK_INDEX);
       wire remove = job_retire && (retire_m > BANK_INDEX);
 
       always @(posedge clk) begin

@@ -49,7 +49,8 @@ module sacq_power_checker #(
 
   // reference model of the pending jobs
   // A queue of the pushed Ms gives the jobs that need each bank, without
-  // the counters of the design.
+  // the counters of the design. It takes the pushes as the controller
+  // registers them.
   logic [4:0] pending_m[$];
   logic [BANKS-1:0] model_need;
   int model_pending;
@@ -301,8 +302,8 @@ bind sacq_power sacq_power_checker #(
     .det_incoming        (det_incoming),
     .fine_busy           (fine_busy),
     .fine_incoming       (fine_incoming),
-    .job_push            (job_push),
-    .job_push_m          (job_push_m),
+    .job_push            (push_reg),
+    .job_push_m          (push_m_reg),
     .job_retire          (job_retire),
     .job_queued          (job_queued),
     .seq_busy            (seq_busy),
