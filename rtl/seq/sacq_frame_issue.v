@@ -657,6 +657,18 @@ module sacq_frame_issue (
     end
   endgenerate
 
+  // Lane 1 takes set B's forward frames only for a job with odd rows.
+  wire forward_b = (LANES == 2) && forward_frame && has_b_reg;
+  wire [LANES*BANKS-1:0] forward_clear;
+
+  generate
+    if (LANES == 2) begin : g_clear_two
+      assign forward_clear = {forward_b ? block_onehot : {BANKS{1'b0}}, block_onehot};
+    end else begin : g_clear_one
+      assign forward_clear = block_onehot;
+    end
+  endgenerate
+
   reg                        rs_start_reg;
   reg                        rs_active_b_reg;
   reg [           TAG_W-1:0] rs_tag_reg;
@@ -680,7 +692,7 @@ module sacq_frame_issue (
     end else begin
       rs_start_reg <= rs_go;
       sp_start_reg <= sp_go;
-      clear_bank_reg <= (rs_go && forward_frame) ? {LANES{block_onehot}} : {(LANES * BANKS) {1'b0}};
+      clear_bank_reg <= (rs_go && forward_frame) ? forward_clear : {(LANES * BANKS) {1'b0}};
       clear_code_reg <= rs_go && !forward_frame;
     end
   end
@@ -691,7 +703,7 @@ module sacq_frame_issue (
       rs_tag_reg      <= {TAG_W{1'b0}};
       rs_schedule_reg <= {SCHEDULE_W{1'b0}};
     end else if (rs_go) begin
-      rs_active_b_reg <= (LANES == 2) && forward_frame;
+      rs_active_b_reg <= forward_b;
       rs_tag_reg      <= rs_tag;
       rs_schedule_reg <= forward_frame ? scale_signal_reg : scale_code_reg;
     end
