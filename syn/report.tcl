@@ -33,7 +33,8 @@ foreach corner $::env(CORNERS) {
   lappend lines "hold $corner [format %.1f [worst_slack -min -corner $corner]]"
 }
 
-# A signal net with two or more pins needs a wire, except where the pins touch.
+# Every signal net of two or more pins must carry a wire, so a net whose pins
+# only touch would be counted as unrouted.
 set nets 0
 set unrouted 0
 foreach net [$block getNets] {
