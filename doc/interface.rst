@@ -588,6 +588,30 @@ An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, 
 Power
 -----
 
-A unit is clocked only while it has work. With no job queued or running and no capture running, every gated unit sees no enabled clock edge. During a job, each unit's clock enable is high in at most 105% of the cycles in which it holds valid data. The SRAMs sleep between jobs: a snapshot bank sleeps unless the capture is filling it or a job queued or in flight has M above its index, the code RAM sleeps unless a job reads it or an APB access needs it, and the transform, spectrum and row-buffer RAMs sleep unless a job is queued or running. ``POWER_FORCE`` keeps enables and RAMs on for debug.
+A unit is clocked only while it has work. With no job queued or running and no capture running, every gated unit sees no enabled clock edge. During a job, each unit's clock enable is high in at most 105% of the cycles in which it holds valid data.
+
+A unit holds valid data in a cycle in which a sample, word, product or accumulator value is at its input, in one of its pipeline stages or in one of its delay-line memories. A held command, a wait for a grant, a flag or a frame slot, and a drain with nothing valid are not data. The data-valid cycles are counted at the data ports of each unit, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Data-valid cycles
+   * - Capture, front-end side (``fe_clk`` edges)
+     - From the edge that takes the first sample of the snapshot to the crossing FIFO write of its last word
+   * - Capture, core side
+     - Crossing FIFO reads, and the cycles from the read of the last FIFO word of a bank word to the write of that bank word
+   * - Resampler
+     - Snapshot and code reads from the accepted request to the read data, and each frame from its start to its last output sample
+   * - Transform
+     - Every cycle in which a sample has entered and not yet left, which is ``FFT_LATENCY`` cycles after its entry
+   * - Spectrum unit
+     - Forward-frame samples at its input, and each inverse frame from its start to its last output sample. In the large build lane 0 also counts the inverse frames of lane 1, for which it reads the code spectrum.
+   * - Detector
+     - Inverse-frame samples at its input and the 13 cycles after each, which hold its pipeline and the row-end search up to the row result
+   * - Fine bank
+     - Snapshot and code reads from the accepted request to the read data, one cycle per sample accumulated (``M x 16,368`` a job), and the cycles from the last sample to the result
+
+The SRAMs sleep between jobs: a snapshot bank sleeps unless the capture is filling it or a job queued or in flight has M above its index, the code RAM sleeps unless a job reads it or an APB access needs it, and the transform, spectrum and row-buffer RAMs sleep unless a job is queued or running. ``POWER_FORCE`` keeps enables and RAMs on for debug.
 
 A reset must reach every gated unit, so each domain's reset forces that domain's clock enables on. The two halves of the capture are also clocked while either domain's reset is active, because each holds its half of the crossing in reset for the other domain.

@@ -372,6 +372,7 @@ package tb_env_pkg;
     int fe_lag_forced = -1;
     int stream_offset = 0;
     int captures = 0;
+    longint capture_first_edge = -1;
     int capture_open_len = 0;
 
     task read_start_count(output longint value);
@@ -414,6 +415,7 @@ package tb_env_pkg;
         offset = fe_lag_forced >= 0 ? int'(start_count + fe_lag_forced - vif.stream_base) : 0;
       end
       first_edge = vif.stream_base + offset;
+      capture_first_edge = first_edge;
       if (fe_lag < 0) begin
         fe_lag = int'(first_edge - start_count);
         $display(
@@ -666,6 +668,7 @@ package tb_env_pkg;
 
     `include "tb_tests.svh"
     `include "tb_measure_tests.svh"
+    `include "tb_tests_power.svh"
 
   endclass
 

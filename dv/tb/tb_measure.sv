@@ -31,13 +31,6 @@ package tb_measure_pkg;
   longint idle_enabled = 0;
   string idle_first = "";
 
-  // job window
-  bit window = 1'b0;
-  longint window_cycles = 0;
-  longint enabled[MAX_UNITS];
-  longint valid[MAX_UNITS];
-  longint used[MAX_UNITS];
-
   function automatic void clear_events();
     starts.delete();
     commits.delete();
@@ -47,15 +40,6 @@ package tb_measure_pkg;
     idle_cycles = 0;
     idle_enabled = 0;
     idle_first = "";
-  endfunction
-
-  function automatic void clear_window();
-    window_cycles = 0;
-    for (int i = 0; i < MAX_UNITS; i++) begin
-      enabled[i] = 0;
-      valid[i] = 0;
-      used[i] = 0;
-    end
   endfunction
 
 endpackage
@@ -83,25 +67,7 @@ module tb_measure #(
     input logic fine_gate,
     input logic [LANES-1:0] transform_gate,
     input logic [LANES-1:0] spectrum_gate,
-    input logic [LANES-1:0] detector_gate,
-
-    input logic core_enable,
-    input logic core_valid,
-    input logic fe_enable,
-    input logic fe_valid,
-    input logic resampler_busy,
-    input logic resampler_cmd_valid,
-    input logic resampler_start,
-    input logic fine_busy,
-    input logic fine_cmd_valid,
-    input logic [LANES-1:0] transform_busy,
-    input logic [LANES-1:0] transform_in_valid,
-    input logic [LANES-1:0] transform_out_valid,
-    input logic [LANES-1:0] transform_out_inverse,
-    input logic [LANES-1:0] spectrum_busy,
-    input logic [LANES-1:0] spectrum_start,
-    input logic [LANES-1:0] spectrum_clear,
-    input logic [LANES-1:0] detector_busy
+    input logic [LANES-1:0] detector_gate
 );
 
   import tb_measure_pkg::*;
@@ -138,34 +104,6 @@ module tb_measure #(
     end
   end
 
-  // data-valid cycles, and the same without the transform frames a unit ignores
-  logic [MAX_UNITS-1:0] unit_enable;
-  logic [MAX_UNITS-1:0] unit_valid;
-  logic [MAX_UNITS-1:0] unit_used;
-
-  always_comb begin
-    unit_enable = gates;
-    unit_enable[0] = core_enable;
-    unit_valid = '0;
-    unit_valid[0] = core_valid;
-    unit_valid[2] = resampler_busy || resampler_cmd_valid || resampler_start;
-    unit_valid[3] = fine_busy || fine_cmd_valid;
-    for (int lane = 0; lane < LANES; lane++) begin
-      unit_valid[4+3*lane] = transform_busy[lane] || transform_in_valid[lane];
-      unit_valid[5+3*lane] = spectrum_busy[lane] || transform_out_valid[lane] ||
-          spectrum_start[lane] || spectrum_clear[lane];
-      unit_valid[6+3*lane] = detector_busy[lane] || transform_out_valid[lane];
-    end
-    unit_used = unit_valid;
-    for (int lane = 0; lane < LANES; lane++) begin
-      unit_used[5+3*lane] = spectrum_busy[lane] ||
-          (transform_out_valid[lane] && !transform_out_inverse[lane]) ||
-          spectrum_start[lane] || spectrum_clear[lane];
-      unit_used[6+3*lane] = detector_busy[lane] ||
-          (transform_out_valid[lane] && transform_out_inverse[lane]);
-    end
-  end
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
@@ -185,17 +123,6 @@ module tb_measure #(
         idle_enabled++;
       end
     end
-
-    // the front-end half is counted in its own clock below
-    if (window) begin
-      window_cycles++;
-      for (int i = 0; i < units; i++) begin
-        if (i == 1) continue;
-        enabled[i] += longint'(unit_enable[i]);
-        valid[i] += longint'(unit_valid[i]);
-        used[i] += longint'(unit_used[i]);
-      end
-    end
   end
 
   always @(posedge fe_clk) begin
@@ -203,11 +130,6 @@ module tb_measure #(
       if (idle_enabled == 0)
         idle_first = $sformatf("capture front-end side at window cycle %0d", idle_cycles);
       idle_enabled++;
-    end
-    if (window) begin
-      enabled[1] += longint'(fe_enable);
-      valid[1] += longint'(fe_valid);
-      used[1] += longint'(fe_valid);
     end
   end
 
@@ -235,30 +157,7 @@ bind sacq_large tb_measure #(
     .fine_gate(top.fine_gate.E),
     .transform_gate({top.g_lane[1].transform_gate.E, top.g_lane[0].transform_gate.E}),
     .spectrum_gate({top.g_lane[1].spectrum_gate.E, top.g_lane[0].spectrum_gate.E}),
-    .detector_gate({top.g_lane[1].detector_gate.E, top.g_lane[0].detector_gate.E}),
-    .core_enable(top.capture.core_enable),
-    .core_valid(top.capture.core_valid),
-    .fe_enable(top.capture.fe_enable),
-    .fe_valid(top.capture.fe_valid),
-    .resampler_busy(top.resampler.busy),
-    .resampler_cmd_valid(top.resampler.s_cmd_valid),
-    .resampler_start(top.resampler.frame_start),
-    .fine_busy(top.fine.busy),
-    .fine_cmd_valid(top.fine.s_cmd_valid),
-    .transform_busy({top.g_lane[1].fft.busy, top.g_lane[0].fft.busy}),
-    .transform_in_valid({top.g_lane[1].fft.s_valid, top.g_lane[0].fft.s_valid}),
-    .transform_out_valid({top.g_lane[1].fft.m_valid, top.g_lane[0].fft.m_valid}),
-    .transform_out_inverse({top.g_lane[1].fft.m_inverse, top.g_lane[0].fft.m_inverse}),
-    .spectrum_busy({top.g_lane[1].spectrum.busy, top.g_lane[0].spectrum.busy}),
-    .spectrum_start({
-      top.g_lane[1].spectrum.frame_start && top.g_lane[1].spectrum.frame_active,
-      top.g_lane[0].spectrum.frame_start && top.g_lane[0].spectrum.frame_active
-    }),
-    .spectrum_clear({
-      |top.g_lane[1].spectrum.clear_bank || top.g_lane[1].spectrum.clear_code,
-      |top.g_lane[0].spectrum.clear_bank || top.g_lane[0].spectrum.clear_code
-    }),
-    .detector_busy({top.g_lane[1].detector.busy, top.g_lane[0].detector.busy})
+    .detector_gate({top.g_lane[1].detector_gate.E, top.g_lane[0].detector_gate.E})
 );
 `else
 bind sacq_small tb_measure #(
@@ -282,23 +181,6 @@ bind sacq_small tb_measure #(
     .fine_gate(top.fine_gate.E),
     .transform_gate(top.g_lane[0].transform_gate.E),
     .spectrum_gate(top.g_lane[0].spectrum_gate.E),
-    .detector_gate(top.g_lane[0].detector_gate.E),
-    .core_enable(top.capture.core_enable),
-    .core_valid(top.capture.core_valid),
-    .fe_enable(top.capture.fe_enable),
-    .fe_valid(top.capture.fe_valid),
-    .resampler_busy(top.resampler.busy),
-    .resampler_cmd_valid(top.resampler.s_cmd_valid),
-    .resampler_start(top.resampler.frame_start),
-    .fine_busy(top.fine.busy),
-    .fine_cmd_valid(top.fine.s_cmd_valid),
-    .transform_busy(top.g_lane[0].fft.busy),
-    .transform_in_valid(top.g_lane[0].fft.s_valid),
-    .transform_out_valid(top.g_lane[0].fft.m_valid),
-    .transform_out_inverse(top.g_lane[0].fft.m_inverse),
-    .spectrum_busy(top.g_lane[0].spectrum.busy),
-    .spectrum_start(top.g_lane[0].spectrum.frame_start && top.g_lane[0].spectrum.frame_active),
-    .spectrum_clear(|top.g_lane[0].spectrum.clear_bank || top.g_lane[0].spectrum.clear_code),
-    .detector_busy(top.g_lane[0].detector.busy)
+    .detector_gate(top.g_lane[0].detector_gate.E)
 );
 `endif

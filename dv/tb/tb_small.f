@@ -6,6 +6,7 @@
 dv/tb/tb_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_measure.sv
+dv/tb/tb_power.sv
 dv/tb/tb_cover.sv
 dv/tb/tb_env.sv
 dv/tb/tb_fft_monitor.sv
