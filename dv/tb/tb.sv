@@ -22,22 +22,22 @@ module tb;
   localparam string BUILD = "sacq_small";
 `endif
 
-  localparam int CLK_PERIOD = 2777;
   localparam int FE_PERIOD = 61095;
   localparam int FE_FAST_PERIOD = 11111;
 
   tb_if bus ();
   tb_env_pkg::tb_env env;
 
-  // clocks; fe_clk starts at a random phase and drifts by 1 ps a period against clk
+  // clocks; fe_clk starts at a random phase and drifts by 1 ps a period against clk, and a test
+  // may slow clk down
   bit clocks_on = 1'b0;
   int fe_phase = 0;
 
   initial begin
     wait (clocks_on);
     forever begin
-      #(CLK_PERIOD / 2) bus.clk = 1'b1;
-      #(CLK_PERIOD - CLK_PERIOD / 2) bus.clk = 1'b0;
+      #(bus.clk_period / 2) bus.clk = 1'b1;
+      #(bus.clk_period - bus.clk_period / 2) bus.clk = 1'b0;
     end
   end
 

@@ -669,6 +669,7 @@ package tb_env_pkg;
     `include "tb_tests.svh"
     `include "tb_measure_tests.svh"
     `include "tb_tests_power.svh"
+    `include "tb_tests_corner.svh"
 
   endclass
 

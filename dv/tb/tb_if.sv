@@ -37,6 +37,7 @@ interface tb_if;
 
   // testbench state shared with the drivers
   longint cycle = 0;
+  int clk_period = 2777;
   bit fe_fast = 1'b0;
   longint fe_count = 0;
   longint stream_base = -1;

@@ -19,6 +19,12 @@ package tb_measure_pkg;
   start_t starts[$];
   commit_t commits[$];
 
+  // a record waits for the result FIFO or the port
+  bit record_waiting = 1'b0;
+
+  // clock edge of the last APB transfer seen at the ports
+  longint apb_transfer = -1;
+
   // gated units in the monitor's order, three a lane after the first four
   localparam int MAX_UNITS = 10;
 
@@ -60,6 +66,9 @@ module tb_measure #(
     input logic [31:0] rec_word1,
     input logic [31:0] rec_word2,
     input logic [31:0] rec_word3,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pready,
 
     input logic core_gate,
     input logic fe_gate,
@@ -110,6 +119,8 @@ module tb_measure #(
     if (rst_n && job_valid && job_ready) starts.push_back('{cycle, int'(job_seq)});
     if (rst_n && rec_valid && rec_ready)
       commits.push_back('{cycle, '{rec_word0, rec_word1, rec_word2, rec_word3}});
+    record_waiting = rst_n && rec_valid && !rec_ready;
+    if (apb_psel && apb_penable && apb_pready) apb_transfer = cycle;
 
     if (idle_watch) begin
       idle_cycles++;
@@ -151,6 +162,9 @@ bind sacq_large tb_measure #(
     .rec_word1(top.seq.m_rec_word1),
     .rec_word2(top.seq.m_rec_word2),
     .rec_word3(top.seq.m_rec_word3),
+    .apb_psel(s_apb_psel),
+    .apb_penable(s_apb_penable),
+    .apb_pready(s_apb_pready),
     .core_gate(top.capture.u_core_gate.E),
     .fe_gate(top.capture.u_fe_gate.E),
     .resampler_gate(top.resampler_gate.E),
@@ -175,6 +189,9 @@ bind sacq_small tb_measure #(
     .rec_word1(top.seq.m_rec_word1),
     .rec_word2(top.seq.m_rec_word2),
     .rec_word3(top.seq.m_rec_word3),
+    .apb_psel(s_apb_psel),
+    .apb_penable(s_apb_penable),
+    .apb_pready(s_apb_pready),
     .core_gate(top.capture.u_core_gate.E),
     .fe_gate(top.capture.u_fe_gate.E),
     .resampler_gate(top.resampler_gate.E),

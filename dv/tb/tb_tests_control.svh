@@ -192,7 +192,7 @@ task run_control_test(input string name);
     "irq": test_irq();
     "reset_first_cycle": test_reset_first_cycle();
     "hit_bar": test_hit_bar();
-    default: fail($sformatf("unknown test %s", name));
+    default: run_corner_test(name);
   endcase
 endtask
 
