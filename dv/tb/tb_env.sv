@@ -670,6 +670,7 @@ package tb_env_pkg;
     `include "tb_measure_tests.svh"
     `include "tb_tests_power.svh"
     `include "tb_tests_corner.svh"
+    `include "tb_tests_random.svh"
 
   endclass
 

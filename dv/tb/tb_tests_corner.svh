@@ -383,6 +383,6 @@ task run_corner_test(input string name);
     "overflow": test_overflow();
     "same_cycle": test_same_cycle();
     "start_same_cycle": test_start_same_cycle();
-    default: fail($sformatf("unknown test %s", name));
+    default: run_random_test(name);
   endcase
 endtask
