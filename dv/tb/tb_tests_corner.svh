@@ -45,9 +45,8 @@ task apb_timed(input bit write, input logic [13:0] addr, input logic [31:0] wdat
   apb_busy = 1'b0;
 endtask
 
-// overflow of the crossing FIFO with the core clock below the word rate of the front end
-
-// 2 MHz, below the 5.6 MHz word rate of the fast front end
+// crossing FIFO overflow; the core clock of 2 MHz is below the 5.6 MHz word rate of the fast
+// front end
 localparam int SLOW_CLK_PERIOD = 500_000;
 
 task test_overflow();
@@ -75,6 +74,7 @@ task test_overflow();
            vif.cycle - start, SLOW_CLK_PERIOD, tb_power_pkg::fifo_refused - refused);
   check(data[3], $sformatf("IRQ_STATUS 0x%02h with the core clock below the crossing word rate",
                            data));
+  check(tb_power_pkg::fifo_refused > refused, "OVERFLOW without a crossing write to a full FIFO");
   @(negedge vif.clk);
   check(vif.irq === 1'b1, "irq low with IRQ_STATUS.OVERFLOW set and enabled");
 
