@@ -79,7 +79,7 @@ task random_push();
   if (random_filled == 0 || rnd_range(0, 5) == 0) m = rnd_range(1, random_len);
   else if (rnd_range(0, 3) == 0) m = rnd_range(1, random_filled);
   else m = rnd_range(1, random_filled < 2 ? random_filled : 2);
-  if (rnd_range(0, 1) == 0) push_job(slot, slot_prn[slot], 0, 21, m, threshold, job,
+  if (rnd_range(0, 3) == 0) push_job(slot, slot_prn[slot], 0, 21, m, threshold, job,
                                      m <= random_filled);
   else push_job(slot, slot_prn[slot], rnd_range(-20, 20), rows, m, threshold, job,
                 m <= random_filled);
@@ -161,16 +161,16 @@ task test_random();
   start = vif.cycle;
   while (vif.cycle - start < longint'(budget) * 1000) begin
     random_capture_poll();
-    pick = rnd_range(0, 199);
-    if (!random_captured || (!random_running && pick < 12)) random_capture();
-    else if (pick < 92) random_push();
-    else if (pick < 122) random_pop();
-    else if (pick < 138) begin
+    pick = rnd_range(0, 399);
+    if (!random_captured || (!random_running && pick < 24)) random_capture();
+    else if (pick < 200) random_push();
+    else if (pick < 256) random_pop();
+    else if (pick < 284) begin
       vif.ready_percent = rnd_range(0, 4) * 25;
       count_action("port ready");
-    end else if (pick < 190) clocks(rnd_range(100, 30_000));
-    else if (pick < 194) random_abort();
-    else if (pick < 198) random_fe_reset();
+    end else if (pick < 386) clocks(rnd_range(100, 30_000));
+    else if (pick < 392) random_abort();
+    else if (pick < 398) random_fe_reset();
     else random_core_reset();
   end
 
