@@ -446,9 +446,15 @@ bind sacq_large tb_power #(
     .fft_flush({top.g_lane[1].fft.flush, top.g_lane[0].fft.flush}),
     .fft_in_valid({top.g_lane[1].fft.s_valid, top.g_lane[0].fft.s_valid}),
     .fft_in_first({top.g_lane[1].fft.s_first, top.g_lane[0].fft.s_first}),
-    .fft_out_valid({top.g_lane[1].fft.m_valid, top.g_lane[0].fft.m_valid}),
-    .fft_out_first({top.g_lane[1].fft.m_first, top.g_lane[0].fft.m_first}),
-    .fft_out_inverse({top.g_lane[1].fft.m_inverse, top.g_lane[0].fft.m_inverse}),
+    .fft_out_valid({
+      top.g_lane[1].fft.m_forward_valid || top.g_lane[1].fft.m_inverse_valid,
+      top.g_lane[0].fft.m_forward_valid || top.g_lane[0].fft.m_inverse_valid
+    }),
+    .fft_out_first({
+      top.g_lane[1].fft.m_forward_valid ? top.g_lane[1].fft.m_forward_first : top.g_lane[1].fft.m_inverse_first,
+      top.g_lane[0].fft.m_forward_valid ? top.g_lane[0].fft.m_forward_first : top.g_lane[0].fft.m_inverse_first
+    }),
+    .fft_out_inverse({top.g_lane[1].fft.m_inverse_valid, top.g_lane[0].fft.m_inverse_valid}),
     .sp_flush({top.g_lane[1].spectrum.flush, top.g_lane[0].spectrum.flush}),
     .sp_start({
       top.g_lane[1].spectrum.frame_start && top.g_lane[1].spectrum.frame_active,
@@ -501,9 +507,9 @@ bind sacq_small tb_power #(
     .fft_flush(top.g_lane[0].fft.flush),
     .fft_in_valid(top.g_lane[0].fft.s_valid),
     .fft_in_first(top.g_lane[0].fft.s_first),
-    .fft_out_valid(top.g_lane[0].fft.m_valid),
-    .fft_out_first(top.g_lane[0].fft.m_first),
-    .fft_out_inverse(top.g_lane[0].fft.m_inverse),
+    .fft_out_valid(top.g_lane[0].fft.m_forward_valid || top.g_lane[0].fft.m_inverse_valid),
+    .fft_out_first(top.g_lane[0].fft.m_forward_valid ? top.g_lane[0].fft.m_forward_first : top.g_lane[0].fft.m_inverse_first),
+    .fft_out_inverse(top.g_lane[0].fft.m_inverse_valid),
     .sp_flush(top.g_lane[0].spectrum.flush),
     .sp_start(top.g_lane[0].spectrum.frame_start && top.g_lane[0].spectrum.frame_active),
     .sp_out_valid(top.g_lane[0].spectrum.m_valid),

@@ -180,8 +180,9 @@ task access_at_commit(input logic [13:0] addr, input int offset, input string wh
            commit_edge, access_edge - commit_edge);
 endtask
 
-// a W1C write and a pop in the cycle of a record commit and in the cycle before it, or with
-// +after in the cycle after it
+// a W1C write and a pop taking effect in the cycle of a record commit and in the cycle before
+// it, or with +after in the cycle after it; an access takes effect at the end of the first cycle
+// of its access phase, one edge before its transfer
 task test_same_cycle();
   int job;
   int aim;
@@ -206,8 +207,8 @@ task test_same_cycle();
   end
   wait_offer(400_000, "first hit");
   aim = $test$plusargs("after") ? 1 : 0;
-  if (aim == 1) offsets = '{1, 1, 1, 1, 1};
-  else offsets = '{0, 0, -1, 0, -1};
+  if (aim == 1) offsets = '{2, 2, 2, 2, 2};
+  else offsets = '{1, 1, 0, 1, 0};
   relation = aim == 1 ? "in the cycle after" : "in the cycle of";
 
   // IRQ_STATUS.RESULT cleared around the commit that sets it
@@ -217,12 +218,12 @@ task test_same_cycle();
     apb_write(REG_IRQ_STATUS, 32'h7f);
     apb_expect(REG_IRQ_STATUS, 0, 32'h1);
     access_at_commit(REG_IRQ_STATUS, offsets[i], what, access_edge, commit_edge, error);
-    early = access_edge <= commit_edge;
+    early = access_edge - 1 <= commit_edge;
     check(!error, $sformatf("%s: PSLVERR", what));
     apb_read(REG_IRQ_STATUS, data);
     check(data[0] == early, $sformatf("%s: IRQ_STATUS 0x%02h, RESULT %0s expected", what, data,
                                       early ? "set" : "clear"));
-    if (access_edge - commit_edge == aim) aimed++;
+    if (access_edge - 1 - commit_edge == aim) aimed++;
   end
   check(aimed > 0, {"no W1C write of IRQ_STATUS completed ", relation, " a record commit"});
 
@@ -234,7 +235,7 @@ task test_same_cycle();
     drain_records(int'(data), 100_000);
     apb_write(REG_ERROR_FLAGS, 32'h10);
     access_at_commit(REG_RESULT_POP, offsets[i], what, access_edge, commit_edge, error);
-    early = access_edge <= commit_edge;
+    early = access_edge - 1 <= commit_edge;
     check(error == early, $sformatf("%s: PSLVERR %0b", what, error));
     apb_read(REG_ERROR_FLAGS, data);
     check(data[4] == early, $sformatf("%s: ERROR_FLAGS 0x%02h", what, data));
@@ -242,7 +243,7 @@ task test_same_cycle();
     check(data == 32'(early), $sformatf("%s: RESULT_LEVEL %0d", what, data));
     // a pop after the commit took the record unread; its hit is still checked at the port
     if (!early && data == 0 && record_queue.size() > 0) void'(record_queue.pop_front());
-    if (access_edge - commit_edge == aim) aimed++;
+    if (access_edge - 1 - commit_edge == aim) aimed++;
   end
   check(aimed > 0, {"no pop of the empty FIFO completed ", relation, " a record commit"});
 
