@@ -1,7 +1,7 @@
 Stresa-ACQ interface specification
 ==================================
 
-Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine. It captures a snapshot of real 2-bit IF samples from the RF front end, searches a queue of satellite codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the best cell over 105 serial correlators, and reports each job as one record. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). This document specifies what is seen at the ports and registers, bit-exactly, so that the block can be verified from it. The microarchitecture document describes how the units implement it.
+Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine. It captures a snapshot of real 2-bit IF samples from the RF front end, searches a queue of satellite codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the four best row peaks over 105 serial correlators each, and reports each job as one record. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). This document specifies what is seen at the ports and registers, bit-exactly, so that the block can be verified from it. The microarchitecture document describes how the units implement it.
 
 Builds
 ------
@@ -260,7 +260,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x034
      - ``FINE_THRESHOLD``
      - RW
-     - 0x0613
+     - 0x0628
      - [15:0] fine hit threshold, unsigned, 8 fraction bits
    * - 0x038
      - ``SAT_FLAGS``
@@ -277,6 +277,11 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - RW
      - 0
      - [6:0] force clock enable per gated unit, [19:16] keep RAM group awake
+   * - 0x044
+     - ``CANDIDATES``
+     - RW
+     - 4
+     - [2:0] number of candidate cells the fine step verifies, 1 to 4
    * - 0x050
      - ``JOB_CODE``
      - RW
@@ -328,6 +333,7 @@ Every access has at least one wait state. A register access completes with ``PRE
 - an address from 0x000 to 0x1FFC not listed above, and a code RAM slot at or above ``CODE_SLOTS`` (reads return 0, writes are ignored),
 - a write with ``PSTRB`` other than 0xF (ignored),
 - a write of 0 or of more than ``BANKS`` to ``CAPTURE_LEN`` (ignored),
+- a write of 0 or of more than 4 to ``CANDIDATES`` (ignored),
 - a refused job push (see Job queue),
 - a read of ``RESULT_WORD0`` to ``RESULT_WORD3`` or a write of ``RESULT_POP`` with the result FIFO empty (reads return 0, ``ERROR_FLAGS.POP_EMPTY`` is set).
 
@@ -350,7 +356,7 @@ A write to ``JOB_PUSH`` appends the job held in the staging registers to the que
 - the queue holds 32 jobs that have not started,
 - an abort is in progress.
 
-Jobs start in queue order. A job starts when it is at the head of the queue, its banks 0 to M-1 are filled, and the coarse step can take it (see Ordering). If the capture has ended and one of its banks is not filled, the job retires at once with a capture-error record instead, in order. Configuration registers (``IF_STEP``, the three ``SCALE_*`` registers, ``SHIFTS`` and ``FINE_THRESHOLD``) are sampled when a job starts and used for the whole job, both steps included. Writing them during a job affects only later jobs.
+Jobs start in queue order. A job starts when it is at the head of the queue, its banks 0 to M-1 are filled, and the coarse step can take it (see Ordering). If the capture has ended and one of its banks is not filled, the job retires at once with a capture-error record instead, in order. Configuration registers (``IF_STEP``, the three ``SCALE_*`` registers, ``SHIFTS``, ``FINE_THRESHOLD`` and ``CANDIDATES``) are sampled when a job starts and used for the whole job, both steps included. Writing them during a job affects only later jobs.
 
 Search
 ------
@@ -439,18 +445,25 @@ For each row the detector reports:
 
 The best row of a job is the row with the largest ratio ``PEAK / SUM``. Row ``a`` is better than row ``b`` when ``PEAK_a x SUM_b > PEAK_b x SUM_a``, or when both products are equal and ``d_a < d_b``. The coarse cell is the best row's peak: code phase ``cp = (1,023 l + 64) >> 7`` samples, Doppler ``dc = CENTER + 2 d``. The job passes the coarse screen when ``PEAK x 2^19 >= JOB_THRESHOLD x SUM`` for the best row (peak to mean at least ``JOB_THRESHOLD / 256``, the mean being ``SUM / 2,048``).
 
+Candidates
+~~~~~~~~~~
+
+The fine step verifies up to ``CANDIDATES`` cells of the job, taken from the row results in rank order. Every row offers its ``PEAK`` cell, so the candidates are the best row peaks and lie in different rows. A row's ``SECOND`` is not a candidate.
+
+Peak ``x`` ranks above peak ``y`` when ``x x SUM_y > y x SUM_x`` (each against the ``SUM`` of its own row), or when both products are equal and ``d_x < d_y``. This is the best-row order, a strict order that does not depend on the order in which rows are reported, so both builds choose the same candidates. Rank 0 is always the best row's ``PEAK``, which is the coarse cell. A job with fewer cells in its candidate set than ``CANDIDATES`` verifies only the cells it has.
+
 Fine step
 ~~~~~~~~~
 
-A job that passes the coarse screen is refined by 105 serial correlators on the same M ms of the snapshot: 3 rows ``e = -1, 0, +1`` by 35 taps ``j = 0`` to 34. The window starts at ``s0 = (cp - 17) mod 16,368``, so tap 17 is the coarse cell.
+A job that passes the coarse screen is refined by 105 serial correlators for each candidate, on the same M ms of the snapshot: 3 rows ``e = -1, 0, +1`` by 35 taps ``j = 0`` to 34. For a candidate with lag ``l`` in row ``d``, ``cp = (1,023 l + 64) >> 7`` and ``dc = CENTER + 2 d``, and the window starts at ``s0 = (cp - 17) mod 16,368``, so tap 17 is the candidate's cell. Every candidate is refined exactly as follows, with its own ``s0`` and ``dc``.
 
 Row ``e`` uses the carrier step ``IF_STEP + (dc + e) x 65,600`` (mod 2^32) with the same phase rule and tables as the resampler. The local code runs at the rate ``R = 2^28 + ((dc x 10,905 + 128) >> 8)`` in units of 2^-32 chip per sample (``>>`` is an arithmetic shift), which is (1/16)(1 + f_d / f_RF) chips per sample with f_RF = 1,575.42 MHz. Tap ``j`` at snapshot sample ``n`` uses the chip ``floor((((n - s0 - j) R) mod (1,023 x 2^32)) / 2^32)``, where the modulo is the non-negative remainder.
 
-For every millisecond ``b`` of the M and every cell, the correlator sums ``I = sum v COS[q_e(n)] c_j(n)`` and ``Q = sum -v SIN[q_e(n)] c_j(n)`` over the 16,368 samples of the millisecond (each within 18 bits), and adds ``I^2 + Q^2`` to the cell's sum (40 bits, never wraps). The fine peak is the largest sum, the earliest in the order ``e`` ascending then ``j`` ascending among equal sums. It gives the fine code phase ``(s0 + j) mod 16,368`` and the fine Doppler ``dc + e``. Note that the taps stay continuous across the code-period wrap: a tap with ``s0 + j`` at or above 16,368 follows the formula with the unreduced ``s0 + j``, so with a nonzero ``dc`` its replica is up to 0.4 samples away from the replica of the reduced phase, while the reported phase is reduced.
+For every millisecond ``b`` of the M and every cell, the correlator sums ``I = sum v COS[q_e(n)] c_j(n)`` and ``Q = sum -v SIN[q_e(n)] c_j(n)`` over the 16,368 samples of the millisecond (each within 18 bits), and adds ``I^2 + Q^2`` to the cell's sum (40 bits, never wraps). A candidate's fine peak is its largest sum, the earliest in the order ``e`` ascending then ``j`` ascending among equal sums. The job's fine peak is the largest of its candidates' fine peaks, the lowest rank among equal ones, and that candidate's rank is reported as ``RANK``. It gives the fine code phase ``(s0 + j) mod 16,368`` and the fine Doppler ``dc + e`` with that candidate's ``s0`` and ``dc``. Note that the taps stay continuous across the code-period wrap: a tap with ``s0 + j`` at or above 16,368 follows the formula with the unreduced ``s0 + j``, so with a nonzero ``dc`` its replica is up to 0.4 samples away from the replica of the reduced phase, while the reported phase is reduced.
 
 The noise figure converts the best row's ``SUM`` to fine units: ``NOISE = floor(SUM x 10,039,655 x 2^x)``, limited to 2^40 - 1, with ``x = 2 T + POWER_SHIFT - 62`` and ``T = popcount(SCALE_SIGNAL) + popcount(SCALE_CODE) + PROD_SHIFT + popcount(SCALE_INVERSE)``. The constant is 2^40 divided by the mean energy of a resampled GPS C/A code, 109,516.9 (the sum of squares of the code frame, averaged over PRN 1 to 32, which range from 107,804 to 111,416). With noise alone, a coarse cell then has the mean ``M x 2,048^2 x E x N / (2^(2T) 2^POWER_SHIFT)`` per block energy ``N`` of the mixed samples and code energy ``E``, and a fine cell ``M x 16,368 x N``, so the two figures agree to within the code energy spread.
 
-The job is a hit when ``fine peak x 256 >= FINE_THRESHOLD x NOISE``, and otherwise a miss. With noise alone the fine peak is the refined maximum of the 43,008 coarse cells, so the reset value of ``FINE_THRESHOLD`` (0x0613, a ratio of 6.07) is the 98th percentile of that peak over the noise figure, measured on the reference model with M = 4 over 400 noise-only snapshots (seeds 90,000 to 90,399, which no target measurement uses).
+The job is a hit when ``fine peak x 256 >= FINE_THRESHOLD x NOISE``, and otherwise a miss. With noise alone the fine peak is the refined maximum over the candidates of the 43,008 coarse cells, so the reset value of ``FINE_THRESHOLD`` (0x0628, a ratio of 6.16) is the 98th percentile of that peak over the noise figure, measured on the reference model with M = 4 and ``CANDIDATES`` at its reset value over 400 noise-only snapshots (seeds 90,000 to 90,399, which no target measurement uses).
 
 Result records
 --------------
@@ -478,6 +491,9 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
    * - 0
      - [17]
      - ``COARSE``: the fine step did not run
+   * - 0
+     - [19:18]
+     - ``RANK``: the candidate that gave the fine cell, 0 without a fine step
    * - 0
      - [31:24]
      - ``SEQ``, the job's sequence number
@@ -583,7 +599,7 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
 Abort
 -----
 
-An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, stops the capture and every job. ``ABORTING`` is set, pushes and capture starts are refused, and the transform, spectrum unit, detector and fine bank are flushed. Every job in flight or in the queue retires one aborted record, oldest first, except a job whose record the result FIFO has already accepted. The aborted records are subject to the same FIFO back-pressure as any record. When the last one is committed and the units are idle, ``ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set. With a free FIFO and the port empty or disabled, an abort completes within 8,192 cycles plus 4 cycles per aborted record.
+An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, stops the capture and every job. ``ABORTING`` is set, pushes and capture starts are refused, and the transform, spectrum unit, detector and fine bank are flushed, also between two candidates of a fine step. Every job in flight or in the queue retires one aborted record, oldest first, except a job whose record the result FIFO has already accepted. The aborted records are subject to the same FIFO back-pressure as any record. When the last one is committed and the units are idle, ``ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set. With a free FIFO and the port empty or disabled, an abort completes within 8,192 cycles plus 4 cycles per aborted record.
 
 Power
 -----

@@ -36,7 +36,7 @@ Units
      - APB4 slave, registers, job queue, result FIFO, result port register, irq, code RAM and its arbiter
    * - Sequencer
      - ``sacq_seq`` (``sacq_frame_issue``, ``sacq_row_collect``)
-     - Job start, frame order and issue, spectrum scoreboard use, best row, screen, two-entry handoff, fine control, noise figure, retire, abort
+     - Job start, frame order and issue, spectrum scoreboard use, best row and candidates, screen, two-entry handoff, fine control, noise figure, retire, abort
    * - Resampler
      - ``sacq_resampler``
      - Carrier NCOs, 3-bit mixers, accumulate-and-dump, code path
@@ -198,7 +198,11 @@ Takes the lane's transform output (inverse frames only) and the power shift from
 Fine bank (``sacq_fine``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Command ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``). Read ports to ``sacq_arb`` and ``sacq_code_ram``. A job takes M x 16,368 + 159 cycles when its reads are granted at once. The input does not stall at the millisecond dumps, because the 105 accumulators are copied into a shadow chain and squared through one multiplier pair while the next millisecond accumulates.
+One command is one candidate: ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``), one per command and in command order. Read ports to ``sacq_arb`` and ``sacq_code_ram``.
+
+The bank takes ``FINE_PARALLEL`` (4) consecutive samples a cycle, a quarter of a chip. The code oscillator produces four chips a cycle into a delay line of ``FINE_TAPS + FINE_PARALLEL - 1`` chips, the three carrier oscillators each produce four phases a cycle, and every one of the 105 cells adds the four signed products of its row's mixed samples and its taps' chips in a small pre-add ahead of its accumulator. A bank word holds 16 groups of four samples, so a group never straddles two words. A millisecond of one candidate takes 4,092 cycles. After each millisecond the accumulators are copied into a shadow chain and squared through one multiplier pair (105 cycles), while the next millisecond accumulates, so the input never stalls at a dump.
+
+The bank accepts the next command as soon as the previous command's last sample has been taken, so the candidates of a job follow each other with only the code oscillator's pre-roll between them, while the last dump and the result of the previous candidate drain. A candidate takes about M x 4,092 + 50 cycles and the last result follows about 160 cycles after the last sample, so four candidates take about the time that one candidate took at one sample a cycle (M x 16,368 + 159) when the reads are granted at once.
 
 Registers and sequencer (``sacq_regs``, ``sacq_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -252,6 +256,8 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - out
      - 1
      - Pulse, a capture-error record retired
+
+The row collector keeps, for each handoff entry, the candidate list: up to four row peaks in rank order, each with its lag, row index, peak and row ``SUM``. Every reported row offers its peak, which is placed into the list by comparing cross products with the listed cells one at a time through the collector's multiplier, so a row is absorbed in a few hundred cycles, well within the 2,048 cycles or more between two rows of a lane. The list's first entry is the best row's peak, which gives the screen and the noise figure. The fine control issues one fine command per candidate in rank order, up to the job's ``CANDIDATES``, keeps the best result (a later candidate replaces it only with a strictly larger peak), and retires the record from that candidate's ``s0`` and ``dc`` with its rank. A flush between two candidates ends the fine step like a flush at any other time.
 
 During an abort the sequencer pops every queued job and retires an aborted record for it after those of the jobs in flight. ``sacq_regs`` copies a record with ``KIND`` hit to the result port when ``PORT_ENABLE`` is set, and asserts ``m_rec_ready`` only when the FIFO has space and, with the port enabled, the port register is empty. The APB side of the code RAM is a request port (``valid``, ``ready``, ``write``, ``slot``, ``word``, ``wdata``) with a read response (``rvalid``, ``rdata``).
 
@@ -318,7 +324,7 @@ At 360.096 MHz the cycle is 2.777 ns. A stage holds at most one 16 x 17 multiply
    * - Transform cycles
      - 190,464
      - 100,352
-   * - Fine step cycles (M x 16,368 plus dumps)
+   * - Fine step cycles, four candidates (4 x M x 4,092 plus dumps)
      - about 66,000
      - about 66,000
    * - Job latency (requirement)
