@@ -247,7 +247,28 @@ bool row_better(const RowResult& a, const RowResult& b) {
   return a.d < b.d;
 }
 
+bool candidate_better(const Candidate& a, const Candidate& b) {
+  const unsigned __int128 left = static_cast<unsigned __int128>(a.cell) * b.sum;
+  const unsigned __int128 right = static_cast<unsigned __int128>(b.cell) * a.sum;
+  if (left != right) return left > right;
+  if (a.d != b.d) return a.d < b.d;
+  return !a.second && b.second;
+}
+
+std::vector<Candidate> rank_candidates(const std::vector<RowResult>& rows, int rule) {
+  std::vector<Candidate> list;
+  for (int r = 0; r < static_cast<int>(rows.size()); ++r) {
+    const RowResult& row = rows[r];
+    list.push_back(Candidate{r, false, row.d, row.lag, row.peak, row.sum});
+    if (rule == kRulePeaksAndSeconds) list.push_back(Candidate{r, true, row.d, row.second_lag, row.second, row.sum});
+  }
+  std::sort(list.begin(), list.end(), candidate_better);
+  return list;
+}
+
 int coarse_code_phase(int lag) { return (kCodeChips * lag + 64) >> 7; }
+
+int fine_start(int coarse_code_phase) { return floor_mod(coarse_code_phase - kFineHalfWindow, kSamplesPerMs); }
 
 uint32_t carrier_step(uint32_t if_step, int doppler_steps) {
   return if_step + static_cast<uint32_t>(doppler_steps) * kDopplerStep250Hz;
@@ -321,6 +342,13 @@ void fine_bank(const Snapshot& snapshot, const CodeRam& code, int slot, int m, i
   result.fine_doppler = doppler + result.row - 1;
 }
 
+int best_fine(const std::vector<FineResult>& fines) {
+  int best = 0;
+  for (int rank = 1; rank < static_cast<int>(fines.size()); ++rank)
+    if (fines[rank].peak > fines[best].peak) best = rank;
+  return best;
+}
+
 int total_shift(const Config& config) {
   return popcount11(config.scale_signal) + popcount11(config.scale_code) +
          static_cast<int>(config.prod_shift) + popcount11(config.scale_inverse);
@@ -357,12 +385,12 @@ int row_set(int d) { return d & 1; }
 int row_rotation(int d) { return (d & 1) ? (d - 1) / 2 : d / 2; }
 
 Record make_record(const Job& job, int kind, bool sat, bool coarse, int code_phase, int doppler,
-                   uint64_t peak, uint64_t noise, bool& figure_clipped) {
+                   uint64_t peak, uint64_t noise, bool& figure_clipped, int rank) {
   figure_clipped = peak > kFigureMax || noise > kFigureMax;
   Record record;
   record.word[0] = (job.prn & 0xff) | ((job.slot & 0x3f) << 8) | (static_cast<uint32_t>(kind & 3) << 14) |
                    (static_cast<uint32_t>(sat || figure_clipped) << 16) | (static_cast<uint32_t>(coarse) << 17) |
-                   ((job.seq & 0xff) << 24);
+                   (static_cast<uint32_t>(rank & 3) << 18) | ((job.seq & 0xff) << 24);
   record.word[1] = (static_cast<uint32_t>(code_phase) & 0x3fff) | ((static_cast<uint32_t>(doppler) & 0xffff) << 16);
   record.word[2] = static_cast<uint32_t>(std::min<uint64_t>(peak, kFigureMax));
   record.word[3] = static_cast<uint32_t>(std::min<uint64_t>(noise, kFigureMax));
@@ -527,12 +555,22 @@ Record run_job(const Snapshot& snapshot, const CodeRam& code, const Config& conf
     t.record = make_record(job, kKindMiss, t.sat_flags != 0, true, t.coarse_code_phase, t.coarse_doppler,
                            row.peak, row.sum >> 11, clipped);
   } else {
-    const int start = ((t.coarse_code_phase - kFineHalfWindow) % kSamplesPerMs + kSamplesPerMs) % kSamplesPerMs;
-    fine_bank(snapshot, code, static_cast<int>(job.slot), job.m, start, t.coarse_doppler, config.if_step, t.fine);
+    t.candidates = rank_candidates(t.rows, config.rule);
+    const size_t limit = std::clamp<uint32_t>(config.candidates, 1, kMaxCandidates);
+    if (t.candidates.size() > limit) t.candidates.resize(limit);
+    if (t.candidates[0].row != best || t.candidates[0].second) throw std::logic_error("rank 0 is not the best row");
+    t.fines.resize(t.candidates.size());
+    for (size_t rank = 0; rank < t.candidates.size(); ++rank) {
+      const Candidate& candidate = t.candidates[rank];
+      fine_bank(snapshot, code, static_cast<int>(job.slot), job.m, fine_start(coarse_code_phase(candidate.lag)),
+                job.center + 2 * candidate.d, config.if_step, t.fines[rank]);
+    }
+    t.rank = best_fine(t.fines);
+    t.fine = t.fines[t.rank];
     t.noise = noise_figure(row.sum, config);
     t.hit = fine_hit(t.fine.peak, t.noise, config.fine_threshold);
     t.record = make_record(job, t.hit ? kKindHit : kKindMiss, t.sat_flags != 0, false, t.fine.code_phase,
-                           t.fine.fine_doppler, t.fine.peak, t.noise, clipped);
+                           t.fine.fine_doppler, t.fine.peak, t.noise, clipped, t.rank);
   }
   if (clipped) t.sat_flags |= 1u << kSatFigure;
   return t.record;

@@ -28,6 +28,9 @@ constexpr uint64_t kPowerMax = (1ULL << 24) - 1;
 constexpr uint64_t kFineSumMax = (1ULL << 40) - 1;
 constexpr uint64_t kNoiseMax = (1ULL << 40) - 1;
 constexpr uint64_t kFigureMax = 0xffffffffULL;
+constexpr int kMaxCandidates = 4;
+
+enum CandidateRule { kRulePeaks = 0, kRulePeaksAndSeconds = 1 };
 
 extern const int kCosTable[8];
 extern const int kSinTable[8];
@@ -58,7 +61,10 @@ struct Config {
   uint32_t scale_inverse = 0x03f;
   uint32_t prod_shift = 7;
   uint32_t power_shift = 7;
-  uint32_t fine_threshold = 0x0613;
+  uint32_t fine_threshold = 0x0628;
+  uint32_t candidates = kMaxCandidates;
+  // candidate rule of the model, not a register
+  int rule = kRulePeaks;
 
   void set_shifts(uint32_t shifts) {
     prod_shift = shifts & 0x1f;
@@ -109,6 +115,15 @@ struct RowResult {
   bool passes = false;
 };
 
+struct Candidate {
+  int row = 0;
+  bool second = false;
+  int d = 0;
+  int lag = 0;
+  uint32_t cell = 0;
+  uint64_t sum = 0;
+};
+
 struct FineResult {
   bool ran = false;
   int start = 0;
@@ -140,6 +155,7 @@ struct Record {
   int kind() const { return (word[0] >> 14) & 3; }
   bool sat() const { return (word[0] >> 16) & 1; }
   bool coarse() const { return (word[0] >> 17) & 1; }
+  int rank() const { return (word[0] >> 18) & 3; }
   int code_phase() const { return word[1] & 0x3fff; }
   int doppler() const { return static_cast<int16_t>(word[1] >> 16); }
   uint32_t peak() const { return word[2]; }
@@ -160,6 +176,9 @@ struct JobTrace {
   bool screen_passed = false;
   int coarse_code_phase = 0;
   int coarse_doppler = 0;
+  std::vector<Candidate> candidates;
+  std::vector<FineResult> fines;
+  int rank = 0;
   FineResult fine;
   uint64_t noise = 0;
   bool hit = false;
@@ -187,11 +206,15 @@ bool accumulate_power(const Frame& arrival, uint32_t power_shift, bool first_blo
 RowResult detect_row(const std::vector<uint32_t>& cells);
 bool row_passes(uint64_t peak, uint64_t sum, uint32_t threshold);
 bool row_better(const RowResult& a, const RowResult& b);
+bool candidate_better(const Candidate& a, const Candidate& b);
+std::vector<Candidate> rank_candidates(const std::vector<RowResult>& rows, int rule);
 int coarse_code_phase(int lag);
 uint32_t carrier_step(uint32_t if_step, int doppler_steps);
 uint32_t code_rate(int doppler_steps);
 void fine_bank(const Snapshot& snapshot, const CodeRam& code, int slot, int m, int start,
                int doppler, uint32_t if_step, FineResult& result);
+int fine_start(int coarse_code_phase);
+int best_fine(const std::vector<FineResult>& fines);
 int total_shift(const Config& config);
 uint64_t noise_figure(uint64_t sum, const Config& config);
 bool fine_hit(uint64_t fine_peak, uint64_t noise, uint32_t fine_threshold);
@@ -202,7 +225,7 @@ int row_set(int d);
 int row_rotation(int d);
 
 Record make_record(const Job& job, int kind, bool sat, bool coarse, int code_phase, int doppler,
-                   uint64_t peak, uint64_t noise, bool& figure_clipped);
+                   uint64_t peak, uint64_t noise, bool& figure_clipped, int rank = 0);
 Record abort_record(const Job& job);
 Record run_job(const Snapshot& snapshot, const CodeRam& code, const Config& config, const Job& job,
                const JobOptions& options, JobTrace* trace);

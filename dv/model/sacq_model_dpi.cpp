@@ -26,6 +26,7 @@ bool frame_ok(int frame) { return trace_valid && frame >= 0 && frame < static_ca
 bool row_ok(int row) { return trace_valid && row >= 0 && row < static_cast<int>(trace.rows.size()); }
 bool index_ok(int k) { return k >= 0 && k < kFftSize; }
 bool cell_ok(int e, int j) { return e >= 0 && e < kFineRows && j >= 0 && j < kFineTaps; }
+bool candidate_ok(int rank) { return trace_valid && rank >= 0 && rank < static_cast<int>(trace.candidates.size()); }
 
 unsigned low(uint64_t value) { return static_cast<unsigned>(value & 0xffffffffu); }
 unsigned high(uint64_t value) { return static_cast<unsigned>(value >> 32); }
@@ -74,6 +75,8 @@ void sacq_model_set_config(unsigned if_step, unsigned scale_code, unsigned scale
   config.set_shifts(shifts);
   config.fine_threshold = fine_threshold & 0xffff;
 }
+
+void sacq_model_set_candidates(int candidates) { config.candidates = static_cast<uint32_t>(candidates); }
 
 void sacq_model_set_lanes(int lanes) { options.lanes = lanes == 2 ? 2 : 1; }
 
@@ -157,7 +160,21 @@ unsigned sacq_model_noise_lo() { return trace_valid ? low(trace.noise) : 0; }
 unsigned sacq_model_noise_hi() { return trace_valid ? high(trace.noise) : 0; }
 int sacq_model_hit() { return trace_valid ? trace.hit : 0; }
 
-// fine bank, from the last job or the last fine step
+// fine candidates in rank order, the winner's rank
+int sacq_model_rank() { return trace_valid ? trace.rank : 0; }
+int sacq_model_candidate_count() { return trace_valid ? static_cast<int>(trace.candidates.size()) : 0; }
+int sacq_model_candidate_d(int rank) { return candidate_ok(rank) ? trace.candidates[rank].d : 0; }
+int sacq_model_candidate_lag(int rank) { return candidate_ok(rank) ? trace.candidates[rank].lag : 0; }
+int sacq_model_candidate_second(int rank) { return candidate_ok(rank) ? trace.candidates[rank].second : 0; }
+
+// makes a candidate's fine bank the one that the fine functions below read
+int sacq_model_select_fine(int rank) {
+  if (!candidate_ok(rank)) return -1;
+  fine = trace.fines[rank];
+  return 0;
+}
+
+// fine bank, from the last job's winner, the selected candidate or the last fine step
 int sacq_model_fine_ran() { return fine.ran; }
 int sacq_model_fine_start() { return fine.start; }
 unsigned sacq_model_fine_rate() { return fine.code_rate; }

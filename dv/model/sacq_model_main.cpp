@@ -28,7 +28,8 @@ void usage() {
          "  --code-file PATH     1023 chips as 0 and 1 in the job's slot\n"
          "  --slot S --seq N --center C --rows R --m M --threshold T\n"
          "  --if-step X --scale-code X --scale-signal X --scale-inverse X\n"
-         "  --shifts X --fine-threshold X --lanes N\n"
+         "  --shifts X --fine-threshold X --candidates K --lanes N\n"
+         "  --rule peaks|seconds candidates from the row peaks, or the peaks and second peaks\n"
          "  --cells PATH         every row's cells, one row a line: d then 2048 cells by lag\n"
          "  --frames PATH        every frame in arrival order: a header line, then re im per sample\n"
          "fft: 2048 lines of re im in input order in, 2048 lines in arrival order out, then sat 0 or 1\n"
@@ -37,11 +38,19 @@ void usage() {
          "  --seed BASE          (1000)\n"
          "  --cn0 DBHZ           (40), --noise-only for false alarms\n"
          "  --m M --rows R --threshold T --fine-threshold X --span HZ\n"
+         "  --candidates K --rule peaks|seconds\n"
+         "  --ranks              candidate rank of the true cell in every miss, and their counts\n"
          "  --min-rate PERCENT   fail below this share of detections\n"
          "  --max-rate PERCENT   fail above this share of hits (false alarms)\n";
 }
 
 uint32_t number(const std::string& text) { return static_cast<uint32_t>(std::stoul(text, nullptr, 0)); }
+
+int rule_number(const std::string& text) {
+  if (text == "peaks") return kRulePeaks;
+  if (text == "seconds") return kRulePeaksAndSeconds;
+  throw std::runtime_error("--rule takes peaks or seconds");
+}
 
 int run_fft(int argc, char** argv) {
   uint32_t schedule = 0;
@@ -95,6 +104,8 @@ int run_job_command(int argc, char** argv) {
     else if (option == "--scale-inverse") config.scale_inverse = number(value()) & 0x7ff;
     else if (option == "--shifts") config.set_shifts(number(value()));
     else if (option == "--fine-threshold") config.fine_threshold = number(value()) & 0xffff;
+    else if (option == "--candidates") config.candidates = number(value());
+    else if (option == "--rule") config.rule = rule_number(value());
     else if (option == "--lanes") options.lanes = std::stoi(value());
     else if (option == "--cells") cells_path = value();
     else if (option == "--frames") frames_path = value();
@@ -139,10 +150,15 @@ int run_job_command(int argc, char** argv) {
   if (!trace.rows.empty())
     std::printf("best d %d code_phase %d doppler %d screen %d\n", trace.rows[trace.best_row].d,
                 trace.coarse_code_phase, trace.coarse_doppler, trace.screen_passed ? 1 : 0);
+  for (size_t rank = 0; rank < trace.candidates.size(); ++rank)
+    std::printf("candidate %zu d %d lag %d %s %u fine peak %" PRIu64 " code_phase %d doppler %d\n", rank,
+                trace.candidates[rank].d, trace.candidates[rank].lag, trace.candidates[rank].second ? "second" : "peak",
+                trace.candidates[rank].cell, trace.fines[rank].peak, trace.fines[rank].code_phase,
+                trace.fines[rank].fine_doppler);
   if (trace.fine.ran)
-    std::printf("fine start %d rate %u peak %" PRIu64 " row %d tap %d code_phase %d doppler %d noise %" PRIu64
+    std::printf("rank %d fine start %d rate %u peak %" PRIu64 " row %d tap %d code_phase %d doppler %d noise %" PRIu64
                 " hit %d\n",
-                trace.fine.start, trace.fine.code_rate, trace.fine.peak, trace.fine.row, trace.fine.tap,
+                trace.rank, trace.fine.start, trace.fine.code_rate, trace.fine.peak, trace.fine.row, trace.fine.tap,
                 trace.fine.code_phase, trace.fine.fine_doppler, trace.noise, trace.hit ? 1 : 0);
   std::printf("sat_flags 0x%02x\n", trace.sat_flags);
   std::printf("record %08x %08x %08x %08x\n", record.word[0], record.word[1], record.word[2], record.word[3]);
@@ -178,11 +194,25 @@ int circular_distance(double a, double b) {
   return static_cast<int>(std::ceil(std::min(d, kSamplesPerMs - d) - 1e-9));
 }
 
+// rank of the first candidate within 2 bins of the true lag, in a row at most 500 Hz from the true Doppler
+int true_rank(const std::vector<Candidate>& list, int center, const sacq::SignalTruth& truth) {
+  const int lag = static_cast<int>(std::lround(truth.code_delay * kFftSize / kSamplesPerMs)) % kFftSize;
+  for (size_t rank = 0; rank < list.size(); ++rank) {
+    const int distance = (list[rank].lag - lag + kFftSize) % kFftSize;
+    const bool near_lag = std::min(distance, kFftSize - distance) <= kExcludeBins;
+    if (near_lag && std::fabs(250.0 * (center + 2 * list[rank].d) - truth.doppler) <= 500.0)
+      return static_cast<int>(rank);
+  }
+  return -1;
+}
+
 int run_trials(int argc, char** argv) {
   int count = 200, first = 0;
   uint64_t base = 1000;
   double cn0 = 40.0, span = 5000.0, min_rate = -1.0, max_rate = -1.0, quantile = -1.0;
-  bool noise_only = false;
+  bool noise_only = false, ranks = false;
+  const int rank_bins = 6;
+  int rank_counts[2][rank_bins] = {};
   Config config;
   Job job;
   for (int i = 2; i < argc; ++i) {
@@ -204,6 +234,9 @@ int run_trials(int argc, char** argv) {
     else if (option == "--min-rate") min_rate = std::stod(value());
     else if (option == "--max-rate") max_rate = std::stod(value());
     else if (option == "--quantile") quantile = std::stod(value());
+    else if (option == "--candidates") config.candidates = number(value());
+    else if (option == "--rule") config.rule = rule_number(value());
+    else if (option == "--ranks") ranks = true;
     else throw std::runtime_error("unknown trials option " + option);
   }
 
@@ -239,21 +272,39 @@ int run_trials(int argc, char** argv) {
     if (noise_only) {
       ratios.push_back(ratio);
       if (hit)
-        std::printf("false alarm trial %d seed %" PRIu64 " prn %d code_phase %d doppler %d peak/noise %.3f\n", trial,
-                    base + trial, prn, record.code_phase(), record.doppler(), ratio);
+        std::printf("false alarm trial %d seed %" PRIu64 " prn %d code_phase %d doppler %d peak/noise %.3f rank %d\n",
+                    trial, base + trial, prn, record.code_phase(), record.doppler(), ratio, record.rank());
       continue;
     }
     const sacq::SignalTruth& t = truth[0];
+    int true_ranks[2] = {-1, -1};
+    if (ranks) {
+      for (int rule = 0; rule < 2; ++rule) {
+        true_ranks[rule] = true_rank(rank_candidates(trace.rows, rule), job.center, t);
+        const bool late = true_ranks[rule] < 0 || true_ranks[rule] >= rank_bins - 1;
+        ++rank_counts[rule][late ? rank_bins - 1 : true_ranks[rule]];
+      }
+    }
     const int code_error = circular_distance(record.code_phase(), t.code_delay);
     const double doppler_error = std::fabs(record.doppler() * 250.0 - t.doppler);
     const bool detected = hit && code_error <= 3 && doppler_error <= 250.0;
     detections += detected;
-    if (!detected)
+    if (!detected) {
       std::printf("miss trial %d seed %" PRIu64 " prn %d delay %.2f doppler %.1f: kind %d code_phase %d (off %d)"
-                  " doppler %d (off %.0f Hz) peak/noise %.3f coarse d %d\n",
+                  " doppler %d (off %.0f Hz) peak/noise %.3f coarse d %d rank %d",
                   trial, base + trial, prn, t.code_delay, t.doppler, record.kind(), record.code_phase(), code_error,
-                  record.doppler(), doppler_error, ratio, trace.rows[trace.best_row].d);
+                  record.doppler(), doppler_error, ratio, trace.rows[trace.best_row].d, record.rank());
+      if (ranks) std::printf(" true rank %d (peaks) %d (peaks and seconds)", true_ranks[0], true_ranks[1]);
+      std::printf("\n");
+    }
   }
+
+  if (ranks && !noise_only)
+    for (int rule = 0; rule < 2; ++rule) {
+      std::printf("true cell rank, %s:", rule == kRulePeaks ? "peaks" : "peaks and seconds");
+      for (int bin = 0; bin < rank_bins - 1; ++bin) std::printf(" %d: %d", bin, rank_counts[rule][bin]);
+      std::printf(" later or none: %d\n", rank_counts[rule][rank_bins - 1]);
+    }
 
   bool ok = true;
   if (noise_only && quantile >= 0) {
@@ -267,13 +318,13 @@ int run_trials(int argc, char** argv) {
   }
   if (noise_only) {
     const double rate = 100.0 * hits / count;
-    std::printf("false alarms %d of %d (%.1f%%) at fine threshold %.3f, M = %d\n", hits, count, rate,
-                config.fine_threshold / 256.0, job.m);
+    std::printf("false alarms %d of %d (%.1f%%) at fine threshold %.3f, M = %d, %u candidates\n", hits, count, rate,
+                config.fine_threshold / 256.0, job.m, config.candidates);
     if (max_rate >= 0) ok = rate <= max_rate;
   } else {
     const double rate = 100.0 * detections / count;
-    std::printf("detected %d of %d (%.1f%%) at %.1f dB-Hz, M = %d, fine threshold %.3f\n", detections, count, rate,
-                cn0, job.m, config.fine_threshold / 256.0);
+    std::printf("detected %d of %d (%.1f%%) at %.1f dB-Hz, M = %d, fine threshold %.3f, %u candidates\n", detections,
+                count, rate, cn0, job.m, config.fine_threshold / 256.0, config.candidates);
     if (min_rate >= 0) ok = rate >= min_rate;
   }
   std::printf("%d passed, %d failed\n", ok ? 1 : 0, ok ? 0 : 1);
