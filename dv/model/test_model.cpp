@@ -23,6 +23,14 @@ unsigned sacq_model_record_word(int index);
 int sacq_model_frame_count();
 int sacq_model_frame_re(int frame, int position);
 int sacq_model_row_count();
+void sacq_model_set_candidates(int candidates);
+int sacq_model_rank();
+int sacq_model_candidate_count();
+int sacq_model_candidate_d(int rank);
+int sacq_model_candidate_lag(int rank);
+int sacq_model_select_fine(int rank);
+unsigned sacq_model_fine_peak_lo();
+int sacq_model_fine_code_phase();
 unsigned sacq_model_row_peak(int row);
 int sacq_model_step_resample_block(int block, unsigned step);
 int sacq_model_step_output_re(int k);
@@ -533,6 +541,171 @@ void test_fine_cells() {
   check(fine.code_phase == (start + fine.tap) % kSamplesPerMs, "fine code phase wraps");
 }
 
+RowResult make_row(int d, uint32_t peak, int lag, uint32_t second, int second_lag, uint64_t sum) {
+  RowResult row;
+  row.d = d;
+  row.peak = peak;
+  row.lag = lag;
+  row.second = second;
+  row.second_lag = second_lag;
+  row.sum = sum;
+  return row;
+}
+
+void test_candidate_order() {
+  // peak and second over the row sum: d -1 0.05 and 0.03, d 0 0.04 and 0.03, d 1 0.05 and 0.05, d 2 0.03 and less
+  std::vector<RowResult> rows = {make_row(1, 400, 10, 400, 900, 8000), make_row(0, 200, 20, 150, 700, 5000),
+                                 make_row(-1, 100, 30, 60, 40, 2000), make_row(2, 120, 50, 119, 1000, 4000)};
+  const std::vector<Candidate> peaks = rank_candidates(rows, kRulePeaks);
+  check(peaks.size() == 4 && peaks[0].d == -1 && peaks[1].d == 1 && peaks[2].d == 0 && peaks[3].d == 2,
+        "peaks ranked by ratio, equal ratios by lower d");
+  const std::vector<Candidate> both = rank_candidates(rows, kRulePeaksAndSeconds);
+  bool order = both.size() == 8;
+  const int want_d[] = {-1, 1, 1, 0, -1, 0, 2, 2};
+  const bool want_second[] = {false, false, true, false, true, true, false, true};
+  for (int i = 0; order && i < 8; ++i) order &= both[i].d == want_d[i] && both[i].second == want_second[i];
+  check(order, "peaks and seconds ranked, within one row the peak first");
+  check(both[2].lag == 900 && both[2].cell == 400 && both[4].lag == 40, "candidates carry their own lag and cell");
+
+  // arrival order of the rows must not matter
+  bool same = true;
+  std::mt19937_64 random(11);
+  for (int shuffle = 0; shuffle < 20; ++shuffle) {
+    std::shuffle(rows.begin(), rows.end(), random);
+    const std::vector<Candidate> again = rank_candidates(rows, kRulePeaksAndSeconds);
+    for (int i = 0; i < 8; ++i) same &= again[i].d == both[i].d && again[i].second == both[i].second;
+  }
+  check(same, "ranking independent of row order");
+
+  std::vector<FineResult> fines(4);
+  fines[0].peak = 50;
+  fines[1].peak = 70;
+  fines[2].peak = 70;
+  fines[3].peak = 69;
+  check(best_fine(fines) == 1, "equal fine peaks go to the lower rank");
+  fines[0].peak = 70;
+  check(best_fine(fines) == 0, "rank 0 keeps an equal fine peak");
+}
+
+// the fine step as it was with one candidate: the best row's cell alone
+Record single_candidate_record(const Snapshot& snapshot, const CodeRam& code, const Config& config, const Job& job,
+                               const JobTrace& trace) {
+  const RowResult& row = trace.rows[trace.best_row];
+  const int phase = (1023 * row.lag + 64) >> 7;
+  const int start = ((phase - 17) % kSamplesPerMs + kSamplesPerMs) % kSamplesPerMs;
+  FineResult fine;
+  fine_bank(snapshot, code, static_cast<int>(job.slot), job.m, start, job.center + 2 * row.d, config.if_step, fine);
+  const uint64_t noise = noise_figure(row.sum, config);
+  bool clipped;
+  return make_record(job, fine_hit(fine.peak, noise, config.fine_threshold) ? kKindHit : kKindMiss, trace.sat_flags != 0,
+                     false, fine.code_phase, fine.fine_doppler, fine.peak, noise, clipped);
+}
+
+sacq::SignalTruth trial_snapshot(int prn, uint64_t seed, double cn0, Snapshot& snapshot) {
+  sacq::SnapshotConfig config;
+  config.samples = 4 * kSamplesPerMs;
+  sacq::SignalSpec spec;
+  spec.code = sacq::gold_code(prn);
+  spec.prn = prn;
+  spec.cn0 = cn0;
+  std::vector<sacq::SignalTruth> truth;
+  snapshot.samples = sacq::generate(config, {spec}, seed, &truth);
+  snapshot.filled_banks = 4;
+  return truth[0];
+}
+
+void test_candidates() {
+  // one candidate is the single-cell fine step, bit for bit
+  CodeRam code(32);
+  int differences = 0, jobs = 0;
+  for (int i = 0; i < 6; ++i) {
+    const int prn = 2 + 5 * i;
+    code.load_bits(i, sacq::gold_code(prn));
+    Snapshot snapshot;
+    if (i < 3) {
+      snapshot = make_snapshot({}, 4, 700 + i);
+    } else {
+      trial_snapshot(prn, 700 + i, 38.0, snapshot);
+    }
+    Job job;
+    job.slot = i;
+    job.prn = prn;
+    Config config;
+    config.candidates = 1;
+    JobTrace trace;
+    const Record record = run_job(snapshot, code, config, job, JobOptions{}, &trace);
+    const Record old = single_candidate_record(snapshot, code, config, job, trace);
+    for (int w = 0; w < 4; ++w) differences += record.word[w] != old.word[w];
+    ++jobs;
+    check(trace.candidates.size() == 1 && record.rank() == 0, "one candidate verified, rank %.0f", record.rank());
+
+    // with more candidates, rank 0 is still the same cell and the figures are the largest
+    for (int rule : {kRulePeaks, kRulePeaksAndSeconds}) {
+      Config more;
+      more.rule = rule;
+      JobTrace wide;
+      const Record best = run_job(snapshot, code, more, job, JobOptions{}, &wide);
+      bool largest = wide.candidates.size() == static_cast<size_t>(kMaxCandidates);
+      for (const FineResult& fine : wide.fines) largest &= fine.peak <= wide.fine.peak;
+      check(largest && wide.fines[0].peak == trace.fine.peak && wide.fines[0].code_phase == trace.fine.code_phase,
+            "rule %.0f keeps rank 0 and reports the largest fine peak", rule);
+      check(best.rank() == wide.rank && wide.fines[wide.rank].peak == best.peak() &&
+                best.code_phase() == wide.fines[wide.rank].code_phase,
+            "record carries the winning rank %.0f", wide.rank);
+
+      // the last candidate's bank uses its own window and Doppler
+      const Candidate& last = wide.candidates.back();
+      FineResult direct;
+      fine_bank(snapshot, code, i, 4, fine_start(coarse_code_phase(last.lag)), 2 * last.d, more.if_step, direct);
+      bool same = direct.peak == wide.fines.back().peak && direct.start == wide.fines.back().start;
+      for (int e = 0; e < kFineRows; ++e)
+        for (int j = 0; j < kFineTaps; ++j) same &= direct.sums[e][j] == wide.fines.back().sums[e][j];
+      check(same, "last candidate's fine bank at d %.0f lag %.0f", last.d, last.lag);
+    }
+  }
+  check(differences == 0, "one candidate gives the single-cell records of %.0f jobs", jobs);
+
+  // a 40 dB-Hz snapshot whose signal cell is the rank-1 candidate
+  Snapshot snapshot;
+  const sacq::SignalTruth truth = trial_snapshot(22, 60021, 40.0, snapshot);
+  code.load_bits(21, sacq::gold_code(22));
+  Job job;
+  job.slot = 21;
+  job.prn = 22;
+  Config one;
+  one.candidates = 1;
+  JobTrace single, wide;
+  const Record missed = run_job(snapshot, code, one, job, JobOptions{}, &single);
+  const Record found = run_job(snapshot, code, Config{}, job, JobOptions{}, &wide);
+  const int truth_phase = static_cast<int>(std::lround(truth.code_delay)) % kSamplesPerMs;
+  const int truth_lag = static_cast<int>(std::lround(truth.code_delay * kFftSize / kSamplesPerMs)) % kFftSize;
+  const auto near_truth = [&](int lag) {
+    const int distance = (lag - truth_lag + kFftSize) % kFftSize;
+    return std::min(distance, kFftSize - distance) <= 2;
+  };
+  check(!near_truth(wide.candidates[0].lag) && wide.candidates.size() > 1 && near_truth(wide.candidates[1].lag),
+        "signal cell is the rank-1 candidate");
+  check(circular_samples(missed.code_phase(), truth_phase) > 3, "one candidate misses the signal");
+  check(found.kind() == kKindHit && found.rank() == 1 && circular_samples(found.code_phase(), truth_phase) <= 3 &&
+            std::fabs(found.doppler() * 250.0 - truth.doppler) <= 250.0,
+        "signal found as rank %.0f, code phase off %.0f", found.rank(), circular_samples(found.code_phase(), truth_phase));
+
+  // only the cells a job has
+  job.rows = 1;
+  Config peaks, seconds;
+  peaks.rule = kRulePeaks;
+  seconds.rule = kRulePeaksAndSeconds;
+  run_job(snapshot, code, peaks, job, JobOptions{}, &wide);
+  check(wide.candidates.size() == 1 && wide.rank == 0, "one row, peaks: one candidate");
+  run_job(snapshot, code, seconds, job, JobOptions{}, &wide);
+  check(wide.candidates.size() == 2 && wide.candidates[1].second && wide.candidates[1].lag == wide.rows[0].second_lag,
+        "one row, peaks and seconds: the peak and the second");
+  job.threshold = 0xffff;
+  const Record screened = run_job(snapshot, code, Config{}, job, JobOptions{}, &wide);
+  check(screened.coarse() && screened.rank() == 0 && wide.candidates.empty() && !wide.fine.ran,
+        "a screened job verifies no candidate");
+}
+
 void test_noise_figure() {
   // noise alone: NOISE must match the fine cell mean M x 16368 x 5 x mean(v^2)
   CodeRam code(32);
@@ -628,7 +801,10 @@ void test_lanes() {
   const Record rb = run_job(snapshot, code, Config{}, job, two, &b);
   bool same = true;
   for (int w = 0; w < 4; ++w) same &= ra.word[w] == rb.word[w];
-  check(same, "both builds give the same record");
+  same &= a.candidates.size() == b.candidates.size();
+  for (size_t i = 0; same && i < a.candidates.size(); ++i)
+    same &= a.candidates[i].d == b.candidates[i].d && a.candidates[i].lag == b.candidates[i].lag;
+  check(same, "both builds give the same candidates and record");
   check(a.frames.size() == 1 + 2 * 3 + 19 * 3 && b.frames.size() == a.frames.size(), "frame counts");
 
   // small build order: code, A forward, even rows, B forward, odd rows
@@ -726,6 +902,24 @@ void test_dpi() {
   for (int r = 0; r < 21; ++r) rows &= sacq_model_row_peak(r) == trace.rows[r].peak;
   check(rows, "row peaks through the C interface");
 
+  bool candidates = sacq_model_rank() == trace.rank && sacq_model_candidate_count() == kMaxCandidates;
+  for (int rank = 0; candidates && rank < kMaxCandidates; ++rank) {
+    candidates &= sacq_model_candidate_d(rank) == trace.candidates[rank].d &&
+                  sacq_model_candidate_lag(rank) == trace.candidates[rank].lag && sacq_model_select_fine(rank) == 0 &&
+                  sacq_model_fine_peak_lo() == static_cast<unsigned>(trace.fines[rank].peak) &&
+                  sacq_model_fine_code_phase() == trace.fines[rank].code_phase;
+  }
+  check(candidates && sacq_model_select_fine(kMaxCandidates) == -1, "candidates through the C interface");
+
+  sacq_model_set_candidates(1);
+  sacq_model_run_job(17, 23, 5, -2, 21, 3, 0x0100);
+  Config one;
+  one.candidates = 1;
+  const Record single = run_job(snapshot, code, one, job, JobOptions{}, &trace);
+  same = sacq_model_candidate_count() == 1 && sacq_model_rank() == 0;
+  for (int w = 0; w < 4; ++w) same &= sacq_model_record_word(w) == single.word[w];
+  check(same, "one candidate set through the C interface");
+
   Frame direct;
   resample_block(snapshot, 2, 0x40000000u + 5u * kDopplerStep250Hz, direct);
   sacq_model_step_resample_block(2, 0x40000000u + 5u * kDopplerStep250Hz);
@@ -750,6 +944,8 @@ int main() {
   test_detector_ties();
   test_rows();
   test_fine_cells();
+  test_candidate_order();
+  test_candidates();
   test_noise_figure();
   test_records();
   test_lanes();
