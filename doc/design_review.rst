@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. Each fault they could show is listed with its fix and the test or run that covers it. A second reading of the plan added the cases R2-1 to R2-4. Every test named here runs in ``make test``.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. Each fault they could show is listed with its fix and the test or run that covers it. A second reading of the plan added the cases R2-1 to R2-4. The later change that verifies several candidate cells in the fine step, at four samples a cycle, was reviewed the same way against the requirements and the changed specification, and its findings are FS-1 to FS-10. Every test named here runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -87,3 +87,53 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - medium
      - Configuration is sampled per job. Each frame carries its own schedule and power shift, and the job carries its shifts, IF step and fine threshold to retirement.
      - ``config_change``
+   * - FS-1
+     - Four candidates by default. The fine step makes four passes over banks 0 to M-1 and refines cells other than the coarse cell, while the requirements describe one refined cell whose window is centred on the coarse cell.
+     - high
+     - The single-cell search is kept as ``CANDIDATES`` = 1. The default is 4 because at 40 dB-Hz the coarse maximum is the signal in only about 94% of snapshots. The invariant now reads: each candidate's window is centred on its own cell, and rank 0 is the coarse cell.
+     - The sequencer checker (every fine command's window centred on its candidate, rank 0 the best row) and ``candidates_count``
+   * - FS-2
+     - A row whose ``SUM`` is 0 (``POWER_SHIFT`` = 31) ties with every row, so the order has a cycle and the two builds rank five rows differently.
+     - medium
+     - Ranking and the screen use ``SUM`` or 1 when ``SUM`` is 0.
+     - ``model_unit`` (zero rows in 20 arrival orders) and ``zero_rows`` in both builds
+   * - FS-3
+     - ``CANDIDATES`` is sampled at job start but had no path to the fine step, so a write during job A changes A's fine step.
+     - medium
+     - ``cfg_candidates`` travels with the job through the handoff like the other configuration.
+     - ``candidates_config``
+   * - FS-4
+     - ``FINE_THRESHOLD`` is the 98th percentile over 400 noise-only snapshots, so a true false-alarm rate of 2% fails the 200-trial target with a probability of 0.37.
+     - medium
+     - None. The target is a rate of 2%, the value is estimated on seeds that no target uses, and a higher percentile would cost detection, which already misses its target. The target run gives 1.5%.
+     - ``model_false_alarm``
+   * - FS-5
+     - M = 1 and one candidate. The fine bank's enable is 4,302 cycles against 4,092 sample cycles (105.1%).
+     - low
+     - The data-valid definition of the Power section counts the dumps draining and the result as data.
+     - ``power_job`` in both builds
+   * - FS-6
+     - The per-PRN budget left out the last job's fine step (192,600 and 102,500 rather than 190,500 and 100,400).
+     - low
+     - Budget table corrected. Both still meet the requirement.
+     - ``measure_throughput`` and ``measure_throughput_large``
+   * - FS-7
+     - 0x044 and ``RANK`` are new, but the ``ID`` version stayed 1.
+     - low
+     - Version 2.
+     - ``candidates_register``
+   * - FS-8
+     - A write of 9 or 12 to ``CANDIDATES`` is both a valid field and a value above 4.
+     - low
+     - A range check looks at the field bits only, as for ``CAPTURE_LEN``.
+     - ``candidates_register``
+   * - FS-9
+     - An abort after rank 1 has become the best so far. The outcome table did not give ``RANK``.
+     - low
+     - ``RANK`` column added: 0 for every record without a completed fine step.
+     - ``abort_candidates``
+   * - FS-10
+     - Both lanes of the large build report a round's rows in the same cycle, and the list takes one row at a time.
+     - low
+     - A two-entry row queue ahead of the list. A round brings at most two rows in 2,048 cycles or more.
+     - ``dr01_large`` and ``large_m16`` (every record against the model)

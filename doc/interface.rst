@@ -182,7 +182,7 @@ The capture ends normally after its last sample, or early on overflow, abort or 
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned byte addresses. Bits not listed read as zero and ignore writes.
+All registers are 32 bits wide at word-aligned byte addresses. Bits not listed read as zero and ignore writes, and a range check on a write looks at the field's bits only (a write of 9 to ``CANDIDATES`` sets 1).
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +196,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``ID``
      - RO
      - build
-     - [7:0] version 1, [12:8] ``BANKS``, [15:13] ``LANES``, [22:16] ``CODE_SLOTS``, [31:24] 0x5A
+     - [7:0] version 2, [12:8] ``BANKS``, [15:13] ``LANES``, [22:16] ``CODE_SLOTS``, [31:24] 0x5A
    * - 0x004
      - ``CTRL``
      - RW
@@ -443,19 +443,19 @@ For each row the detector reports:
 - ``PEAK`` and its lag, the largest cell, the earliest in arrival order among equal cells,
 - ``SECOND`` and its lag, the largest cell whose circular distance from the peak's lag is more than 2, ties again to the earliest in arrival order.
 
-The best row of a job is the row with the largest ratio ``PEAK / SUM``. Row ``a`` is better than row ``b`` when ``PEAK_a x SUM_b > PEAK_b x SUM_a``, or when both products are equal and ``d_a < d_b``. The coarse cell is the best row's peak: code phase ``cp = (1,023 l + 64) >> 7`` samples, Doppler ``dc = CENTER + 2 d``. The job passes the coarse screen when ``PEAK x 2^19 >= JOB_THRESHOLD x SUM`` for the best row (peak to mean at least ``JOB_THRESHOLD / 256``, the mean being ``SUM / 2,048``).
+The best row of a job is the row with the largest ratio ``PEAK / SUM``. Row ``a`` is better than row ``b`` when ``PEAK_a x S_b > PEAK_b x S_a``, or when both products are equal and ``d_a < d_b``, where ``S`` is the row's ``SUM`` or 1 when ``SUM`` is 0. Without the substitution a row of zeros would tie with every row and the order would depend on the order of arrival. The coarse cell is the best row's peak: code phase ``cp = (1,023 l + 64) >> 7`` samples, Doppler ``dc = CENTER + 2 d``. The job passes the coarse screen when ``PEAK x 2^19 >= JOB_THRESHOLD x S`` for the best row (peak to mean at least ``JOB_THRESHOLD / 256``, the mean being ``SUM / 2,048``).
 
 Candidates
 ~~~~~~~~~~
 
 The fine step verifies up to ``CANDIDATES`` cells of the job, taken from the row results in rank order. Every row offers its ``PEAK`` cell, so the candidates are the best row peaks and lie in different rows. A row's ``SECOND`` is not a candidate.
 
-Peak ``x`` ranks above peak ``y`` when ``x x SUM_y > y x SUM_x`` (each against the ``SUM`` of its own row), or when both products are equal and ``d_x < d_y``. This is the best-row order, a strict order that does not depend on the order in which rows are reported, so both builds choose the same candidates. Rank 0 is always the best row's ``PEAK``, which is the coarse cell. A job with fewer cells in its candidate set than ``CANDIDATES`` verifies only the cells it has.
+Peak ``x`` ranks above peak ``y`` when ``x x S_y > y x S_x`` (each against the ``S`` of its own row), or when both products are equal and ``d_x < d_y``. This is the best-row order, a strict order that does not depend on the order in which rows are reported, so both builds choose the same candidates. Rank 0 is always the best row's ``PEAK``, which is the coarse cell. A job with fewer cells in its candidate set than ``CANDIDATES`` verifies only the cells it has.
 
 Fine step
 ~~~~~~~~~
 
-A job that passes the coarse screen is refined by 105 serial correlators for each candidate, on the same M ms of the snapshot: 3 rows ``e = -1, 0, +1`` by 35 taps ``j = 0`` to 34. For a candidate with lag ``l`` in row ``d``, ``cp = (1,023 l + 64) >> 7`` and ``dc = CENTER + 2 d``, and the window starts at ``s0 = (cp - 17) mod 16,368``, so tap 17 is the candidate's cell. Every candidate is refined exactly as follows, with its own ``s0`` and ``dc``.
+A job that passes the coarse screen is refined by 105 serial correlators for each candidate, on the same M ms of the snapshot: 3 rows ``e = -1, 0, +1`` by 35 taps ``j = 0`` to 34. For a candidate with lag ``l`` in row ``d``, ``cp = (1,023 l + 64) >> 7`` and ``dc = CENTER + 2 d``, and the window starts at ``s0 = (cp - 17) mod 16,368``, so tap 17 is the candidate's cell. Every candidate is refined exactly as follows, with its own ``s0`` and ``dc``. With ``CANDIDATES`` at 1 the fine step refines the coarse cell alone. The default of 4 is there because at 40 dB-Hz the coarse maximum is the signal in only about 94% of snapshots, so a single cell cannot reach the detection target.
 
 Row ``e`` uses the carrier step ``IF_STEP + (dc + e) x 65,600`` (mod 2^32) with the same phase rule and tables as the resampler. The local code runs at the rate ``R = 2^28 + ((dc x 10,905 + 128) >> 8)`` in units of 2^-32 chip per sample (``>>`` is an arithmetic shift), which is (1/16)(1 + f_d / f_RF) chips per sample with f_RF = 1,575.42 MHz. Tap ``j`` at snapshot sample ``n`` uses the chip ``floor((((n - s0 - j) R) mod (1,023 x 2^32)) / 2^32)``, where the modulo is the non-negative remainder.
 
@@ -516,24 +516,28 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
    * - Outcome
      - ``KIND``
      - ``COARSE``
+     - ``RANK``
      - ``CODE_PHASE``, ``DOPPLER``
      - ``PEAK``
      - ``NOISE``
    * - Fine test passed
      - 0
      - 0
+     - winning candidate
      - fine cell
      - fine peak
      - ``NOISE``
    * - Fine test failed
      - 1
      - 0
+     - winning candidate
      - fine cell
      - fine peak
      - ``NOISE``
    * - Coarse screen failed
      - 1
      - 1
+     - 0
      - coarse cell
      - best row ``PEAK``
      - best row ``SUM >> 11``
@@ -543,9 +547,11 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - 0
      - 0
      - 0
+     - 0
    * - Capture error
      - 3
      - 1
+     - 0
      - 0
      - 0
      - 0

@@ -73,7 +73,7 @@ The frame order of a job is, per lane:
 
 Spectrum banks are written at the transform output, long after their frame entered, and read at the transform input. Each bank (and the code spectrum) has a written flag in the spectrum unit. The sequencer clears a bank's flag when it starts the forward frame that will rewrite it, and the spectrum unit sets it when that frame's last output sample is written. An inverse frame starts only when the flags of its bank and of the code spectrum are set, in every lane that takes part. Because frames enter the transform in order, a bank is only rewritten after every frame that reads it has entered.
 
-A job starts when it is at the head of the queue with its banks filled, a handoff entry can be reserved, and the previous job's last inverse frame has been started on every lane. Its configuration is sampled then and kept per job: the schedule and the power shift travel with each frame, and the shifts, IF step and fine threshold travel with the job through the handoff to the fine step and retirement.
+A job starts when it is at the head of the queue with its banks filled, a handoff entry can be reserved, and the previous job's last inverse frame has been started on every lane. Its configuration is sampled then and kept per job: the schedule and the power shift travel with each frame, and the shifts, IF step, fine threshold and candidate count travel with the job through the handoff to the fine step and retirement.
 
 Interfaces
 ----------
@@ -202,7 +202,7 @@ One command is one candidate: ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, 
 
 The bank takes ``FINE_PARALLEL`` (4) consecutive samples a cycle, a quarter of a chip. The code oscillator produces four chips a cycle into a delay line of ``FINE_TAPS + FINE_PARALLEL - 1`` chips, the three carrier oscillators each produce four phases a cycle, and every one of the 105 cells adds the four signed products of its row's mixed samples and its taps' chips in a small pre-add ahead of its accumulator. A bank word holds 16 groups of four samples, so a group never straddles two words. A millisecond of one candidate takes 4,092 cycles. After each millisecond the accumulators are copied into a shadow chain and squared through one multiplier pair (105 cycles), while the next millisecond accumulates, so the input never stalls at a dump.
 
-The bank accepts the next command as soon as the previous command's last sample has been taken, so the candidates of a job follow each other with only the code oscillator's pre-roll between them, while the last dump and the result of the previous candidate drain. A candidate takes about M x 4,092 + 50 cycles and the last result follows about 160 cycles after the last sample, so four candidates take about the time that one candidate took at one sample a cycle (M x 16,368 + 159) when the reads are granted at once.
+The bank accepts the next command as soon as the previous command's last sample has been taken, so the candidates of a job follow each other with only the code oscillator's pre-roll between them, while the last dump and the result of the previous candidate drain. The sample reader keeps one bank word ahead of the samples it hands on, so a read that waits behind the resampler costs no cycle. A candidate takes about M x 4,092 + 50 cycles and the last result follows about 160 cycles after the last sample, so four candidates take about the time that one candidate took at one sample a cycle (M x 16,368 + 159) when the reads are granted at once.
 
 Registers and sequencer (``sacq_regs``, ``sacq_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,9 +224,9 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - in
      - 8, 8, 6, 8, 5, 5, 16
      - Job fields
-   * - ``cfg_if_step``, ``cfg_scale_code``, ``cfg_scale_signal``, ``cfg_scale_inverse``, ``cfg_prod_shift``, ``cfg_power_shift``, ``cfg_fine_threshold``
+   * - ``cfg_if_step``, ``cfg_scale_code``, ``cfg_scale_signal``, ``cfg_scale_inverse``, ``cfg_prod_shift``, ``cfg_power_shift``, ``cfg_fine_threshold``, ``cfg_candidates``
      - in
-     - 32, 11, 11, 11, 5, 5, 16
+     - 32, 11, 11, 11, 5, 5, 16, 3
      - Live configuration, sampled at job start
    * - ``cap_filled``, ``cap_running``
      - in
@@ -257,7 +257,7 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - 1
      - Pulse, a capture-error record retired
 
-The row collector keeps, for each handoff entry, the candidate list: up to four row peaks in rank order, each with its lag, row index, peak and row ``SUM``. Every reported row offers its peak, which is placed into the list by comparing cross products with the listed cells one at a time through the collector's multiplier, so a row is absorbed in a few hundred cycles, well within the 2,048 cycles or more between two rows of a lane. The list's first entry is the best row's peak, which gives the screen and the noise figure. The fine control issues one fine command per candidate in rank order, up to the job's ``CANDIDATES``, keeps the best result (a later candidate replaces it only with a strictly larger peak), and retires the record from that candidate's ``s0`` and ``dc`` with its rank. A flush between two candidates ends the fine step like a flush at any other time.
+The row collector keeps, for each handoff entry, the candidate list: up to four row peaks in rank order, each with its lag, row index, peak and row ``SUM``. Every reported row offers its peak, which is placed into the list by comparing cross products with the listed cells one at a time through the collector's multiplier. Rows wait in a two-entry queue, because both lanes of the large build report a round's rows in the same cycle, and each row is absorbed in a few hundred cycles, well within the 2,048 cycles or more in which a round brings at most two rows. The list's first entry is the best row's peak, which gives the screen and the noise figure. The fine control issues one fine command per candidate in rank order, up to the job's ``CANDIDATES``, keeps the best result (a later candidate replaces it only with a strictly larger peak), and retires the record from that candidate's ``s0`` and ``dc`` with its rank. A flush between two candidates ends the fine step like a flush at any other time.
 
 During an abort the sequencer pops every queued job and retires an aborted record for it after those of the jobs in flight. ``sacq_regs`` copies a record with ``KIND`` hit to the result port when ``PORT_ENABLE`` is set, and asserts ``m_rec_ready`` only when the FIFO has space and, with the port enabled, the port register is empty. The APB side of the code RAM is a request port (``valid``, ``ready``, ``write``, ``slot``, ``word``, ``wdata``) with a read response (``rvalid``, ``rdata``).
 
@@ -330,6 +330,6 @@ At 360.096 MHz the cycle is 2.777 ns. A stage holds at most one 16 x 17 multiply
    * - Job latency (requirement)
      - about 259,000 (300,000)
      - about 169,000 (180,000)
-   * - Per PRN over 32 jobs (requirement)
-     - about 190,500 (220,000)
-     - about 100,400 (115,000)
+   * - Per PRN averaged over 32 jobs, with the last fine step (requirement)
+     - about 192,600 (220,000)
+     - about 102,500 (115,000)

@@ -236,20 +236,23 @@ RowResult detect_row(const std::vector<uint32_t>& cells) {
   return row;
 }
 
+// a row of zeros counts with a sum of 1, so that the order stays strict
+static uint64_t ratio_sum(uint64_t sum) { return sum ? sum : 1; }
+
 bool row_passes(uint64_t peak, uint64_t sum, uint32_t threshold) {
-  return (peak << 19) >= static_cast<uint64_t>(threshold) * sum;
+  return (peak << 19) >= static_cast<uint64_t>(threshold) * ratio_sum(sum);
 }
 
 bool row_better(const RowResult& a, const RowResult& b) {
-  const unsigned __int128 left = static_cast<unsigned __int128>(a.peak) * b.sum;
-  const unsigned __int128 right = static_cast<unsigned __int128>(b.peak) * a.sum;
+  const unsigned __int128 left = static_cast<unsigned __int128>(a.peak) * ratio_sum(b.sum);
+  const unsigned __int128 right = static_cast<unsigned __int128>(b.peak) * ratio_sum(a.sum);
   if (left != right) return left > right;
   return a.d < b.d;
 }
 
 bool candidate_better(const Candidate& a, const Candidate& b) {
-  const unsigned __int128 left = static_cast<unsigned __int128>(a.cell) * b.sum;
-  const unsigned __int128 right = static_cast<unsigned __int128>(b.cell) * a.sum;
+  const unsigned __int128 left = static_cast<unsigned __int128>(a.cell) * ratio_sum(b.sum);
+  const unsigned __int128 right = static_cast<unsigned __int128>(b.cell) * ratio_sum(a.sum);
   if (left != right) return left > right;
   if (a.d != b.d) return a.d < b.d;
   return !a.second && b.second;

@@ -577,6 +577,23 @@ void test_candidate_order() {
   }
   check(same, "ranking independent of row order");
 
+  // rows of zeros rank below every other row and among themselves by d
+  std::vector<RowResult> zeros = {make_row(-2, 1, 10, 0, 500, 100), make_row(-1, 0, 0, 0, 0, 0), make_row(0, 0, 0, 0, 0, 0),
+                                  make_row(1, 0, 0, 0, 0, 0), make_row(2, 5, 20, 0, 600, 20)};
+  const int want_zero_d[] = {2, -2, -1, 0, 1};
+  bool zero_order = true;
+  for (int shuffle = 0; shuffle < 20; ++shuffle) {
+    std::shuffle(zeros.begin(), zeros.end(), random);
+    const std::vector<Candidate> ranked = rank_candidates(zeros, kRulePeaks);
+    for (int i = 0; i < 5; ++i) zero_order &= ranked[i].d == want_zero_d[i];
+    const RowResult* best_row = &zeros[0];
+    for (const RowResult& row : zeros)
+      if (row_better(row, *best_row)) best_row = &row;
+    zero_order &= best_row->d == 2;
+  }
+  check(zero_order, "zero rows rank last whatever the arrival order");
+  check(!row_passes(0, 0, 1) && row_passes(0, 0, 0), "a zero row passes only a zero screen threshold");
+
   std::vector<FineResult> fines(4);
   fines[0].peak = 50;
   fines[1].peak = 70;
