@@ -3,6 +3,7 @@ module tb_fine;
   `include "sacq_defs.vh"
 
   import "DPI-C" function void tb_fine_snapshot_noise(input int banks, input longint seed, input int uniform);
+  import "DPI-C" function void tb_fine_snapshot_constant(input int banks, input int sample);
   import "DPI-C" function void tb_fine_snapshot_signal(input int banks, input longint seed, input int prn,
                                                        input int delay, input real doppler,
                                                        input real intermediate, input real cn0);
@@ -16,6 +17,7 @@ module tb_fine;
   import "DPI-C" function longint tb_fine_cell(input int row, input int tap);
 
   localparam integer BANKS = 4;
+  localparam integer LONG_BANKS = 16;
   localparam integer SLOT_W = 6;
   localparam integer BANK_W = 4;
   localparam integer WORD_W = 5;
@@ -25,7 +27,22 @@ module tb_fine;
   localparam integer IDLE_LIMIT = 16;
   localparam integer FLUSH_LIMIT = 16;
   localparam integer PRINT_LIMIT = 30;
+  localparam integer MS_CYCLES = SAMPLES_PER_MS / FINE_PARALLEL;
+
+  // cycles over M x MS_CYCLES with free memories: from acceptance to the result of a command that
+  // found the bank idle, from the result before to the result of a chained command, and between the
+  // acceptances of two chained commands
+  localparam integer FIRST_RESULT_SLACK = 256;
+  localparam integer NEXT_RESULT_SLACK = 128;
+  localparam integer NEXT_ACCEPT_SLACK = 64;
+
+  // The sequencer takes every result before the next command reaches its own, so the result port
+  // is never held longer than this, even under the heaviest back-pressure of a test.
+  localparam integer RESULT_HOLD_LIMIT = 3500;
   localparam real SAMPLE_RATE = 16.368e6;
+
+  // a 2-bit sample of +3
+  localparam integer SAMPLE_PLUS3 = 1;
 
   // code slots
   localparam integer SLOT_PRN1 = 3;
@@ -111,7 +128,10 @@ module tb_fine;
   int truth_row[COMMANDS];
   int truth_tap[COMMANDS];
   longint accept_cycle[COMMANDS];
+  longint result_cycle[COMMANDS];
   bit command_timed[COMMANDS];
+  bit command_chained[COMMANDS];
+  bit command_idle_start[COMMANDS];
   bit winner_seen[CELLS];
 
   // cell sums rebuilt from the accumulators that the bound checker sees at every dump
@@ -125,6 +145,20 @@ module tb_fine;
   int next_command = 0;
   int offered = -1;
   int accepted = 0;
+  int last_accepted = -1;
+  int last_result = -1;
+  int result_wait = 0;
+
+  // cycle figures over M x MS_CYCLES: minimum, maximum and count of each kind
+  longint first_result_low = 1 << 30;
+  longint first_result_high = -(1 << 30);
+  int first_result_count = 0;
+  longint next_result_low = 1 << 30;
+  longint next_result_high = -(1 << 30);
+  int next_result_count = 0;
+  longint next_accept_low = 1 << 30;
+  longint next_accept_high = -(1 << 30);
+  int next_accept_count = 0;
 
   // memory ports: grants enter a pipeline and return READ_DELAY cycles later
   bit snap_pipe_valid[READ_DELAY-1];
@@ -160,6 +194,7 @@ module tb_fine;
   logic [BANK_W+BANK_ADDR_W-1:0] snap_held;
   logic [SLOT_W+WORD_W-1:0] code_held;
   bit last_flush = 1'b0;
+  bit result_draw;
 
   // case tables
   int noise_slots[6] = '{SLOT_PRN1, SLOT_PRN7, SLOT_PRN31, SLOT_RANDOM, SLOT_PRN1, SLOT_RANDOM};
@@ -319,8 +354,30 @@ module tb_fine;
   task automatic issue(int id);
     int count_before = accepted;
     @(negedge clk);
+    command_chained[id] = 1'b0;
     offer(id);
     wait_accepted(id, count_before);
+  endtask
+
+  // each command offered in the cycle after the one before it was accepted
+  task automatic issue_chain(int ids[$]);
+    int count_before;
+    int waited;
+    @(negedge clk);
+    foreach (ids[i]) begin
+      count_before = accepted;
+      command_chained[ids[i]] = i > 0;
+      offer(ids[i]);
+      waited = 0;
+      while (accepted == count_before && waited < 2000000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(accepted != count_before, $sformatf("%s not accepted after %0d cycles", describe(ids[i]), waited));
+    end
+    s_cmd_valid = 1'b0;
+    offered = -1;
+    offer_junk();
   endtask
 
   task automatic wait_results();
@@ -358,6 +415,7 @@ module tb_fine;
     if (!rst_n || flush) begin
       flushed += pending.size();
       pending.delete();
+      last_result = -1;
       dump_queue.delete();
       dump_count = 0;
       foreach (dump_sums[c]) dump_sums[c] = 0;
@@ -368,11 +426,16 @@ module tb_fine;
     if (rst_n && !flush && s_cmd_valid && s_cmd_ready) begin
       if (offered < 0) fail("tb: a command was accepted that the driver did not offer");
       else begin
-        command_timed[offered] = free_policy && pending.size() == 0;
+        command_timed[offered] = free_policy;
+        command_idle_start[offered] = pending.size() == 0;
         accept_cycle[offered] = cycle;
+        result_cycle[offered] = -1;
         cells_complete[offered] = 1'b0;
+        if (command_chained[offered] && last_accepted >= 0 && free_policy && command_timed[last_accepted])
+          time_accept(offered, last_accepted);
         pending.push_back(offered);
         dump_queue.push_back(offered);
+        last_accepted = offered;
       end
       accepted++;
     end
@@ -459,12 +522,16 @@ module tb_fine;
     if (rst_n && !flush && !last_flush && last_valid && !last_ready)
       check(m_res_valid === 1'b1 && m_res_peak === last_peak && m_res_tap === last_tap && m_res_row === last_row,
             "result changed or withdrawn before m_res_ready");
-    if (rst_n && !flush && m_res_valid === 1'b1 && pending.size() > 0 && !last_valid && command_timed[pending[0]])
-      check(cycle - accept_cycle[pending[0]] <= command_m[pending[0]] * SAMPLES_PER_MS + 2048,
-            $sformatf("%s took %0d cycles with free memories", describe(pending[0]), cycle - accept_cycle[pending[0]]));
+    if (rst_n && !flush && m_res_valid === 1'b1 && pending.size() > 0 && !last_valid) begin
+      result_cycle[pending[0]] = cycle;
+      if (command_timed[pending[0]]) time_result(pending[0]);
+    end
     if (rst_n && !flush && m_res_valid === 1'b1 && m_res_ready) begin
       if (pending.size() == 0) fail("result with no command pending");
-      else check_result(pending.pop_front());
+      else begin
+        last_result = pending[0];
+        check_result(pending.pop_front());
+      end
       last_result_cycle = cycle;
     end
     last_valid = rst_n && m_res_valid === 1'b1;
@@ -472,11 +539,51 @@ module tb_fine;
     last_peak = m_res_peak;
     last_tap = m_res_tap;
     last_row = m_res_row;
-    m_res_ready <= !result_block && next_ready(result_percent, result_stall);
+    result_wait = rst_n && m_res_valid === 1'b1 && !m_res_ready ? result_wait + 1 : 0;
+    result_draw = next_ready(result_percent, result_stall);
+    m_res_ready <= result_wait >= RESULT_HOLD_LIMIT || (!result_block && result_draw);
 
     if (last_flush && !flush) flush_fall_cycle = cycle;
     last_flush = flush;
   end
+
+  function automatic void keep_figure(longint value, inout longint low, inout longint high, inout int count);
+    if (value < low) low = value;
+    if (value > high) high = value;
+    count++;
+  endfunction
+
+  function automatic void show_figure(string what, longint low, longint high, int count);
+    if (count == 0) $display("tb_fine: %s: not timed", what);
+    else $display("tb_fine: %s: M x %0d + %0d to %0d cycles over %0d commands", what, MS_CYCLES, low, high, count);
+  endfunction
+
+  // a chained command is accepted once the last sample of the command before it has been taken
+  function automatic void time_accept(int id, int previous);
+    longint excess = cycle - accept_cycle[previous] - longint'(command_m[previous]) * MS_CYCLES;
+    keep_figure(excess, next_accept_low, next_accept_high, next_accept_count);
+    check(excess >= 0 && excess <= NEXT_ACCEPT_SLACK,
+          $sformatf("%s accepted %0d cycles after %s, %0d over M x %0d, expected 0 to %0d", describe(id),
+                    cycle - accept_cycle[previous], describe(previous), excess, MS_CYCLES, NEXT_ACCEPT_SLACK));
+  endfunction
+
+  function automatic void time_result(int id);
+    longint excess;
+    if (command_idle_start[id]) begin
+      excess = cycle - accept_cycle[id] - longint'(command_m[id]) * MS_CYCLES;
+      keep_figure(excess, first_result_low, first_result_high, first_result_count);
+      check(excess >= 0 && excess <= FIRST_RESULT_SLACK,
+            $sformatf("%s: result %0d cycles after acceptance, %0d over M x %0d, expected 0 to %0d", describe(id),
+                      cycle - accept_cycle[id], excess, MS_CYCLES, FIRST_RESULT_SLACK));
+    end else if (last_result >= 0 && command_timed[last_result] && result_cycle[last_result] >= 0) begin
+      excess = cycle - result_cycle[last_result] - longint'(command_m[id]) * MS_CYCLES;
+      keep_figure(excess, next_result_low, next_result_high, next_result_count);
+      check(excess <= NEXT_RESULT_SLACK,
+            $sformatf("%s: result %0d cycles after the result of %s, %0d over M x %0d, expected at most %0d",
+                      describe(id), cycle - result_cycle[last_result], describe(last_result), excess, MS_CYCLES,
+                      NEXT_RESULT_SLACK));
+    end
+  endfunction
 
   function automatic void collect_dump();
     longint i_sum;
@@ -547,16 +654,14 @@ module tb_fine;
                             intermediate, cn0);
   endtask
 
-  // flush `run_cycles` into command `id`; command `next` is offered from the flush on, and must
-  // wait for the flush to end
-  task automatic flush_case(int id, int next, int run_cycles);
+  // flush now; command `next` is offered from the flush on, and must wait for the flush to end
+  task automatic flush_now(string what, int next);
     int count_before;
     int waited = 0;
     int idle_after = -1;
-    issue(id);
-    repeat (run_cycles) @(negedge clk);
     flush = 1'b1;
     count_before = accepted;
+    command_chained[next] = 1'b0;
     offer(next);
     while (waited < FLUSH_LIMIT + 8) begin
       @(negedge clk);
@@ -565,10 +670,24 @@ module tb_fine;
       if (busy !== 1'b0 && idle_after >= 0) fail("busy rose again while flush was high");
     end
     check(idle_after >= 0 && idle_after <= FLUSH_LIMIT,
-          $sformatf("busy still %b %0d cycles into the flush of %s", busy, waited, describe(id)));
+          $sformatf("busy still %b %0d cycles into the flush %s", busy, waited, what));
     flush = 1'b0;
     wait_accepted(next, count_before);
-    $display("flush after %0d cycles of %s: idle after %0d cycles", run_cycles, describe(id), idle_after);
+    $display("flush %s: idle after %0d cycles", what, idle_after);
+  endtask
+
+  task automatic flush_case(int id, int next, int run_cycles);
+    issue(id);
+    repeat (run_cycles) @(negedge clk);
+    flush_now($sformatf("after %0d cycles of %s", run_cycles, describe(id)), next);
+  endtask
+
+  // two chained commands, flushed `delay` cycles after the second was accepted, while the result of
+  // the first may still be on its way out
+  task automatic flush_between(int first, int second, int next, int delay);
+    issue_chain('{first, second});
+    repeat (delay) @(negedge clk);
+    flush_now($sformatf("%0d cycles after %s followed %s", delay, describe(second), describe(first)), next);
   endtask
 
   task automatic run_main();
@@ -578,6 +697,7 @@ module tb_fine;
     int row;
     int tap;
     int ids[$];
+    int delays[4] = '{0, 1, 120, 400};
 
     // noise-free signals at a known cell
     set_policy(100, 100, 100, 0, 1);
@@ -602,6 +722,27 @@ module tb_fine;
     issue(prepare("clean, M 4", SLOT_PRN31, 4, start, -37, 32'h3f00_0000, 0, placed_tap(start, tap, -37, 0, 4)));
     wait_results();
 
+    // three candidates of one job back to back, as the sequencer issues them, then across the wrap
+    for (int group = 0; group < 3; group++) begin
+      if (group == 1) set_policy(60, 50, 60, 3, 400);
+      else set_policy(100, 100, 100, 0, 1);
+      start = group == 2 ? 16360 : random_range(0, SAMPLES_PER_MS - 1);
+      dc = random_range(-40, 40);
+      place_signal(4, 7, start, 17, dc, 1, IF_STEP_RESET, 46.0);
+      ids.delete();
+      ids.push_back(prepare($sformatf("chain %0d, signal", group), SLOT_PRN7, 4, start, dc, IF_STEP_RESET));
+      ids.push_back(prepare($sformatf("chain %0d, next row", group), SLOT_PRN7, 4, wrap(start + 8), dc + 2,
+                            IF_STEP_RESET));
+      ids.push_back(prepare($sformatf("chain %0d, far cell", group), SLOT_PRN7, 4,
+                            random_range(0, SAMPLES_PER_MS - 1), random_range(-40, 40), IF_STEP_RESET));
+      ids.push_back(prepare($sformatf("chain %0d, M 1", group), SLOT_PRN7, 1, wrap(start - 9), dc - 2,
+                            IF_STEP_RESET));
+      ids.push_back(prepare($sformatf("chain %0d, M 3 at the wrap", group), SLOT_PRN7, 3,
+                            SAMPLES_PER_MS - random_range(1, FINE_TAPS), dc, IF_STEP_RESET));
+      issue_chain(ids);
+      wait_results();
+    end
+
     // noisy signal
     set_policy(60, 60, 60, 3, 500);
     start = random_range(0, SAMPLES_PER_MS - 1);
@@ -616,9 +757,11 @@ module tb_fine;
       if (group == 0) set_policy(100, 100, 100, 0, 1);
       else set_policy(30, 40, 20, 5, 2000);
       tb_fine_snapshot_noise(BANKS, longint'(random32()), group);
+      ids.delete();
       foreach (noise_slots[i])
-        issue(prepare($sformatf("noise %0d", group), noise_slots[i], random_range(1, BANKS),
-                      random_range(0, SAMPLES_PER_MS - 1), random_range(-148, 147), random32()));
+        ids.push_back(prepare($sformatf("noise %0d", group), noise_slots[i], random_range(1, BANKS),
+                              random_range(0, SAMPLES_PER_MS - 1), random_range(-148, 147), random32()));
+      issue_chain(ids);
       wait_results();
     end
 
@@ -654,24 +797,39 @@ module tb_fine;
       wait_results();
     end
 
-    // results held back while later commands wait
+    // M = 16: a clean signal chained with M = 1, then the largest sums a millisecond can give, a
+    // sample of +3 against a constant code on a carrier of step 0, with either code sign
+    set_policy(100, 100, 100, 0, 1);
+    start = random_range(0, SAMPLES_PER_MS - 1);
+    tap = random_range(2, FINE_TAPS - 1);
+    place_signal(LONG_BANKS, 7, start, tap, 0, 1, IF_STEP_RESET, 0.0);
+    issue_chain('{prepare("clean, M 16", SLOT_PRN7, 16, start, 0, IF_STEP_RESET, 1, placed_tap(start, tap, 0, 1, 16)),
+                  prepare("clean, M 1 after M 16", SLOT_PRN7, 1, wrap(start + 2), 0, IF_STEP_RESET, 1,
+                          placed_tap(wrap(start + 2), tap - 2, 0, 1, 1)),
+                  prepare("M 16 after M 1", SLOT_PRN7, 16, wrap(start - 30), -1, IF_STEP_RESET)});
+    wait_results();
+    tb_fine_snapshot_constant(LONG_BANKS, SAMPLE_PLUS3);
+    issue_chain('{prepare("largest sums, code bits 0, M 16", SLOT_ZEROS, 16, random_range(0, SAMPLES_PER_MS - 1), 0, 0),
+                  prepare("largest sums, code bits 1, M 16", SLOT_ONES, 16, random_range(0, SAMPLES_PER_MS - 1), 0, 0)});
+    wait_results();
+
+    // results held back while the next command runs
     set_policy(90, 90, 100, 0, 1);
     tb_fine_snapshot_noise(2, longint'(random32()), 0);
     result_block = 1'b1;
-    fork
-      begin
-        repeat (3 * SAMPLES_PER_MS + 5000) @(negedge clk);
-        result_block = 1'b0;
-      end
-    join_none
+    ids.delete();
     for (int i = 0; i < 3; i++)
-      issue(prepare("result held", SLOT_RANDOM, 1 + i % 2, random_range(0, SAMPLES_PER_MS - 1),
-                    random_range(-148, 147), random32()));
+      ids.push_back(prepare("result held", SLOT_RANDOM, 1 + i % 2, random_range(0, SAMPLES_PER_MS - 1),
+                            random_range(-148, 147), random32()));
+    issue_chain(ids);
     wait_results();
-    set_policy(100, 100, 15, 3, 4000);
+    result_block = 1'b0;
+    set_policy(100, 100, 15, 3, 2000);
+    ids.delete();
     for (int i = 0; i < 3; i++)
-      issue(prepare("result ready rare", SLOT_PRN1, 1, random_range(0, SAMPLES_PER_MS - 1), random_range(-10, 10),
-                    IF_STEP_RESET));
+      ids.push_back(prepare("result ready rare", SLOT_PRN1, 1, random_range(0, SAMPLES_PER_MS - 1),
+                            random_range(-10, 10), IF_STEP_RESET));
+    issue_chain(ids);
     wait_results();
 
     // flush in mid-run, then clean commands
@@ -686,18 +844,35 @@ module tb_fine;
     flush_case(id, prepare("offered during the flush", SLOT_PRN7, 1, wrap(start + 2), 3, IF_STEP_RESET, 2,
                            placed_tap(wrap(start + 2), 7, 3, 2, 1)), random_range(0, 40));
     wait_results();
+
+    // flush between two chained commands, with the first result taken at once or held
+    foreach (delays[i]) begin
+      if (i % 2 == 0) set_policy(100, 100, 100, 0, 1);
+      else set_policy(80, 80, 100, 0, 1);
+      result_block = i >= 2;
+      flush_between(prepare("before the flush", SLOT_PRN7, 1, start, 4, IF_STEP_RESET, 2, placed_tap(start, 9, 4, 2, 1)),
+                    prepare("flushed while the first drains", SLOT_PRN7, 1 + i % 2, wrap(start + 1), 4, IF_STEP_RESET),
+                    prepare("after the flush", SLOT_PRN7, 2, wrap(start - 3), 4, IF_STEP_RESET, 2,
+                            placed_tap(wrap(start - 3), 12, 4, 2, 2)),
+                    delays[i] + random_range(0, 3));
+      result_block = 1'b0;
+      wait_results();
+    end
   endtask
 
   // every one of the 105 cells wins once: one signal, commands moved around it
   task automatic run_sweep();
     int delay = random_range(FINE_TAPS, SAMPLES_PER_MS - 1);
     int doppler = random_range(2, 20);
+    int ids[$];
     set_policy(80, 80, 60, 1, 200);
     tb_fine_snapshot_signal(1, longint'(random32()), 7, delay, real'(doppler) * 250.0, 4.092e6, 0.0);
     for (int row = 0; row < FINE_ROWS; row++)
       for (int tap = 0; tap < FINE_TAPS; tap++)
-        issue(prepare($sformatf("sweep row %0d tap %0d", row, tap), SLOT_PRN7, 1, wrap(delay - tap),
-                      doppler - (row - 1), IF_STEP_RESET, row, placed_tap(wrap(delay - tap), tap, doppler - (row - 1), row, 1)));
+        ids.push_back(prepare($sformatf("sweep row %0d tap %0d", row, tap), SLOT_PRN7, 1, wrap(delay - tap),
+                              doppler - (row - 1), IF_STEP_RESET, row,
+                              placed_tap(wrap(delay - tap), tap, doppler - (row - 1), row, 1)));
+    issue_chain(ids);
     wait_results();
   endtask
 
@@ -763,7 +938,14 @@ module tb_fine;
     $display("tb_fine: all %0d cells of %0d results checked at the accumulator dumps", CELLS, cells_checked);
     $display("tb_fine: %0d distinct winning cells, %0d snapshot and %0d code reads, %0d checks, %0d errors", covered,
              snap_reads, code_reads, checks, errors);
+    show_figure("first result after acceptance", first_result_low, first_result_high, first_result_count);
+    show_figure("chained command accepted after the one before", next_accept_low, next_accept_high,
+                next_accept_count);
+    show_figure("chained result after the one before", next_result_low, next_result_high, next_result_count);
     if ($test$plusargs("sweep")) check(covered == CELLS, $sformatf("the sweep won %0d of %0d cells", covered, CELLS));
+    else check(first_result_count > 0, "no command was timed");
+    if (!$test$plusargs("sweep") && !$test$plusargs("range"))
+      check(next_accept_count > 0 && next_result_count > 0, "no chained command was timed");
     if (errors > 0) $fatal(1, "tb_fine: FAILED with %0d errors", errors);
     $display("tb_fine: PASSED");
     $finish;

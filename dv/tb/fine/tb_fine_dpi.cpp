@@ -48,6 +48,12 @@ extern "C" void tb_fine_snapshot_noise(int banks, long long seed, int uniform) {
   set_samples(samples, banks, static_cast<uint64_t>(seed));
 }
 
+// every sample the same 2-bit code
+extern "C" void tb_fine_snapshot_constant(int banks, int sample) {
+  const size_t count = static_cast<size_t>(banks) * sacq_model::kSamplesPerMs;
+  set_samples(std::vector<uint8_t>(count, static_cast<uint8_t>(sample & 3)), banks, static_cast<uint64_t>(sample));
+}
+
 // one satellite at a whole-sample code delay, without data bits; cn0 <= 0 means no noise,
 // and then the quantizer threshold sits at 0.7 of the carrier amplitude
 extern "C" void tb_fine_snapshot_signal(int banks, long long seed, int prn, int delay, double doppler,
