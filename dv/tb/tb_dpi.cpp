@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -35,7 +36,18 @@ constexpr int kMaxSlots = 64;
 constexpr int kTail = 4096;
 
 // step kinds, as the testbench package numbers them
-enum StepKind { kStepReg = 1, kStepSlot, kStepCapture, kStepJob, kStepDrain, kStepPort, kStepReady, kStepStarted };
+enum StepKind {
+  kStepReg = 1,
+  kStepSlot,
+  kStepCapture,
+  kStepJob,
+  kStepDrain,
+  kStepPort,
+  kStepReady,
+  kStepStarted,
+  kStepRank,
+  kStepCandidates
+};
 
 struct Step {
   int kind = 0;
@@ -75,6 +87,16 @@ int build_banks = 4;
 int build_lanes = 1;
 
 CodeRam code_mirror(kMaxSlots);
+
+// a detection trial of the model's trial run: trial i has seed BASE + i and PRN 1 + i mod 32
+struct Trial {
+  int index = -1;
+  uint64_t seed = 0;
+  int prn = 0;
+  Snapshot snapshot;
+  sacq::SignalTruth truth;
+};
+Trial trial;
 std::vector<sacq::RamWord> captured;
 int capture_count = 0;
 std::map<int, std::shared_ptr<Snapshot>> snapshots;
@@ -95,7 +117,7 @@ int register_address(const std::string& name) {
   static const std::map<std::string, int> names = {
       {"IF_STEP", 0x020},        {"SCALE_CODE", 0x024}, {"SCALE_SIGNAL", 0x028},   {"SCALE_INVERSE", 0x02c},
       {"SHIFTS", 0x030},         {"FINE_THRESHOLD", 0x034}, {"IRQ_ENABLE", 0x010}, {"POWER_FORCE", 0x040},
-      {"CAPTURE_LEN", 0x014}};
+      {"CAPTURE_LEN", 0x014},    {"CANDIDATES", 0x044}};
   auto it = names.find(name);
   if (it != names.end()) return it->second;
   long long value;
@@ -239,6 +261,15 @@ bool parse_line(const std::string& line, std::string& error) {
     step.kind = kStepDrain;
   } else if (head == "started") {
     step.kind = kStepStarted;
+  } else if (head == "rank" || head == "candidates") {
+    step.kind = head == "rank" ? kStepRank : kStepCandidates;
+    std::string text;
+    long long count;
+    if (!(words >> text) || !parse_int(text, count)) {
+      error = head + " N";
+      return false;
+    }
+    step.arg[0] = static_cast<int>(count);
   } else if (head == "port") {
     step.kind = kStepPort;
     if (!parse_fields(words, {"enable"}, step, error)) return false;
@@ -534,13 +565,71 @@ long long tb_snapshot_word(int bank, int addr, int half) {
   return index < image.size() ? static_cast<long long>(image[index][half & 1]) : 0;
 }
 
+// the trial's snapshot, generated as the trial run does, becomes the stream from sample lead on, with filler
+// around it; returns the PRN
+int tb_trial_select(int index, long long base, int m) {
+  lead = static_cast<int>(option("lead", 1));
+  trial = Trial{};
+  trial.index = index;
+  trial.seed = static_cast<uint64_t>(base) + static_cast<uint64_t>(index);
+  trial.prn = 1 + index % 32;
+  sacq::SnapshotConfig config;
+  config.samples = static_cast<size_t>(m) * kSamplesPerMs;
+  sacq::SignalSpec spec;
+  spec.code = sacq::gold_code(trial.prn);
+  spec.prn = trial.prn;
+  spec.cn0 = static_cast<double>(option("trial_cn0", 40));
+  std::vector<sacq::SignalTruth> truth;
+  trial.snapshot.samples = sacq::generate(config, {spec}, trial.seed, &truth);
+  trial.snapshot.filled_banks = m;
+  trial.truth = truth.at(0);
+  stream.assign(static_cast<size_t>(lead) + trial.snapshot.samples.size() + kTail, 0);
+  for (size_t n = 0; n < stream.size(); ++n) stream[n] = filler(static_cast<long long>(n) + (1LL << 41));
+  std::copy(trial.snapshot.samples.begin(), trial.snapshot.samples.end(), stream.begin() + lead);
+  stream_ready = true;
+  std::printf("tb: trial %d seed %llu: %s\n", index, static_cast<unsigned long long>(trial.seed),
+              sacq::truth_line(trial.truth).c_str());
+  return trial.prn;
+}
+
+void tb_trial_truth(double* delay, double* doppler) {
+  *delay = trial.truth.code_delay;
+  *doppler = trial.truth.doppler;
+}
+
+// the record of the trial as the trial run computes it, from the model's defaults and the trial's job
+int tb_trial_record(int rows, int m, unsigned* word0, unsigned* word1, unsigned* word2, unsigned* word3) {
+  *word0 = *word1 = *word2 = *word3 = 0xffffffffu;
+  if (trial.index < 0) return -1;
+  CodeRam code(kMaxSlots);
+  code.load_bits(trial.prn - 1, sacq::gold_code(trial.prn));
+  Job job;
+  job.seq = static_cast<uint32_t>(trial.index & 0xff);
+  job.prn = static_cast<uint32_t>(trial.prn);
+  job.slot = static_cast<uint32_t>(trial.prn - 1);
+  job.rows = rows;
+  job.m = m;
+  Record record;
+  try {
+    record = sacq_model::run_job(trial.snapshot, code, Config{}, job, JobOptions{}, nullptr);
+  } catch (const std::exception& error) {
+    std::printf("tb: error: model failed on trial %d: %s\n", trial.index, error.what());
+    return -1;
+  }
+  *word0 = record.word[0];
+  *word1 = record.word[1];
+  *word2 = record.word[2];
+  *word3 = record.word[3];
+  return 0;
+}
+
 void tb_set_build(int banks, int lanes) {
   build_banks = banks;
   build_lanes = lanes == 2 ? 2 : 1;
 }
 
 int tb_job_new(int seq, int slot, int prn, int center, int rows, int m, int threshold, unsigned if_step,
-               int scale_code, int scale_signal, int scale_inverse, int shifts, int fine_threshold) {
+               int scale_code, int scale_signal, int scale_inverse, int shifts, int fine_threshold, int candidates) {
   TbJob job;
   job.job.seq = static_cast<uint32_t>(seq) & 0xff;
   job.job.slot = static_cast<uint32_t>(slot) & 0x3f;
@@ -555,6 +644,7 @@ int tb_job_new(int seq, int slot, int prn, int center, int rows, int m, int thre
   job.config.scale_inverse = static_cast<uint32_t>(scale_inverse) & 0x7ff;
   job.config.set_shifts(static_cast<uint32_t>(shifts));
   job.config.fine_threshold = static_cast<uint32_t>(fine_threshold) & 0xffff;
+  job.config.candidates = static_cast<uint32_t>(candidates) & 7;
   job.code = code_mirror;
   job.capture = capture_count;
   jobs.push_back(std::move(job));
@@ -648,6 +738,33 @@ int tb_job_record_fields(int id, unsigned* word0) {
   return 0;
 }
 
+// fine candidates in rank order; none for a job without a fine step
+int tb_job_candidates(int id) {
+  TbJob* job = find_job(id);
+  if (!job || job->capture_error || !compute(*job)) return 0;
+  return static_cast<int>(job->trace.fines.size());
+}
+
+int tb_job_candidate(int id, int rank, int* slot, int* m, int* start, int* doppler, unsigned* if_step,
+                     long long* peak, int* tap, int* row) {
+  TbJob* job = find_job(id);
+  *slot = *m = *start = *doppler = *tap = *row = -1;
+  *if_step = 0;
+  *peak = -1;
+  if (!job || job->capture_error || !compute(*job) || rank < 0 || rank >= static_cast<int>(job->trace.fines.size()))
+    return -1;
+  const sacq_model::FineResult& fine = job->trace.fines[rank];
+  *slot = static_cast<int>(job->job.slot);
+  *m = job->job.m;
+  *start = fine.start;
+  *doppler = fine.doppler;
+  *if_step = job->config.if_step;
+  *peak = static_cast<long long>(fine.peak);
+  *tap = fine.tap;
+  *row = fine.row;
+  return 0;
+}
+
 int tb_job_sat_flags(int id) {
   TbJob* job = find_job(id);
   if (!job || !compute(*job)) return -1;
@@ -667,23 +784,32 @@ void tb_job_describe(int id) {
                 best.peak, best.lag, static_cast<unsigned long long>(best.sum), t.coarse_code_phase,
                 t.coarse_doppler, t.screen_passed ? "passed" : "failed");
   }
+  for (size_t rank = 0; rank < t.fines.size() && rank < t.candidates.size(); ++rank) {
+    const sacq_model::Candidate& c = t.candidates[rank];
+    const sacq_model::FineResult& f = t.fines[rank];
+    std::printf("tb:   candidate %zu: d %d lag %d %s cell %u, fine start %d doppler %d peak %llu row %d tap %d\n", rank,
+                c.d, c.lag, c.second ? "second" : "peak", c.cell, f.start, f.doppler,
+                static_cast<unsigned long long>(f.peak), f.row, f.tap);
+  }
   if (t.fine.ran || t.screen_passed)
-    std::printf("tb:   fine start %d peak %llu row %d tap %d phase %d doppler %d noise %llu %s\n", t.fine.start,
-                static_cast<unsigned long long>(t.fine.peak), t.fine.row, t.fine.tap, t.fine.code_phase,
+    std::printf("tb:   fine rank %d start %d peak %llu row %d tap %d phase %d doppler %d noise %llu %s\n", t.rank,
+                t.fine.start, static_cast<unsigned long long>(t.fine.peak), t.fine.row, t.fine.tap, t.fine.code_phase,
                 t.fine.fine_doppler, static_cast<unsigned long long>(t.noise), t.hit ? "hit" : "miss");
   std::printf("tb:   sat flags 0x%02x\n", t.sat_flags);
 }
 
-// mean of the fine sums and the unclipped noise figure of a job, or -1 when the fine step did not run
+// mean of the fine sums of every candidate and the unclipped noise figure of a job, or -1 when the fine
+// step did not run
 double tb_job_fine_mean(int id, long long* noise) {
   *noise = 0;
   TbJob* job = find_job(id);
-  if (!job || !compute(*job) || !job->trace.fine.ran) return -1.0;
+  if (!job || !compute(*job) || job->trace.fines.empty()) return -1.0;
   double total = 0.0;
-  for (const auto& row : job->trace.fine.sums)
-    for (uint64_t sum : row) total += static_cast<double>(sum);
+  for (const sacq_model::FineResult& fine : job->trace.fines)
+    for (const auto& row : fine.sums)
+      for (uint64_t sum : row) total += static_cast<double>(sum);
   *noise = static_cast<long long>(job->trace.noise);
-  return total / (sacq_model::kFineRows * sacq_model::kFineTaps);
+  return total / (sacq_model::kFineRows * sacq_model::kFineTaps * job->trace.fines.size());
 }
 
 }  // extern "C"

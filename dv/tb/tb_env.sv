@@ -192,6 +192,7 @@ package tb_env_pkg;
     int cfg_scale_inverse;
     int cfg_shifts;
     int cfg_fine_threshold;
+    int cfg_candidates;
     int next_seq;
 
     function void shadow_reset();
@@ -202,12 +203,18 @@ package tb_env_pkg;
       cfg_scale_signal = 0;
       cfg_scale_inverse = 'h3f;
       cfg_shifts = 'h0707;
-      cfg_fine_threshold = 'h0613;
+      cfg_fine_threshold = FINE_THRESHOLD_AT_RESET;
+      cfg_candidates = CANDIDATES_AT_RESET;
       next_seq = 0;
     endfunction
 
+    // a CANDIDATES value of 0 or above CANDIDATES_MAX is refused and ignored
+    function bit candidates_refused(int unsigned value);
+      return value[2:0] == 0 || value[2:0] > CANDIDATES_MAX;
+    endfunction
+
     task write_config(input logic [13:0] addr, input int unsigned value);
-      apb_write(addr, value);
+      apb_write(addr, value, addr == REG_CANDIDATES && candidates_refused(value));
       case (addr)
         REG_IF_STEP: cfg_if_step = value;
         REG_SCALE_CODE: cfg_scale_code = value & 'h7ff;
@@ -216,6 +223,7 @@ package tb_env_pkg;
         REG_SHIFTS: cfg_shifts = value & 'h1f1f;
         REG_FINE_THRESHOLD: cfg_fine_threshold = value & 'hffff;
         REG_CAPTURE_LEN: capture_len = value & 'h1f;
+        REG_CANDIDATES: if (!candidates_refused(value)) cfg_candidates = value & 'h7;
         default: ;
       endcase
     endtask
@@ -258,7 +266,8 @@ package tb_env_pkg;
           cfg_scale_signal,
           cfg_scale_inverse,
           cfg_shifts,
-          cfg_fine_threshold
+          cfg_fine_threshold,
+          cfg_candidates
       );
       if (runs) expect_job(job, port_enable);
       else begin
@@ -647,6 +656,8 @@ package tb_env_pkg;
               "lane %0d: %0d expected row results never came out", lane, row_queue[lane].size()));
       end
       check(record_queue.size() == 0, $sformatf("%0d records never retired", record_queue.size()));
+      check(fine_outstanding() == 0 && fine_result_queue.size() == 0, $sformatf(
+            "%0d fine commands and %0d fine results never came", fine_outstanding(), fine_result_queue.size()));
     endtask
 
     // irq follows IRQ_STATUS and IRQ_ENABLE
@@ -666,6 +677,7 @@ package tb_env_pkg;
 
     `include "tb_tests.svh"
     `include "tb_measure_tests.svh"
+    `include "tb_tests_candidates.svh"
 
   endclass
 

@@ -61,8 +61,8 @@ function bit jobs_measured();
   return ok;
 endfunction
 
-// the model's record of a case job shows that the fine step ran
-function void expect_fine_step(int job);
+// the model's record of a case job shows that the fine step ran, with every candidate for a timing figure
+function void expect_fine_step(int job, bit all_candidates = 1'b0);
   int unsigned e0, e1, e2, e3;
   void'(tb_job_record(job, e0, e1, e2, e3));
   check(!e0[17] && record_kind(e0) <= int'(KIND_MISS), $sformatf(
@@ -70,6 +70,10 @@ function void expect_fine_step(int job);
         e0[31:24],
         e0
         ));
+  if (all_candidates)
+    check(tb_job_candidates(job) == cfg_candidates, $sformatf(
+          "job seq %0d: the model verifies %0d candidates, not the %0d of CANDIDATES, so the figure is not the longest",
+          e0[31:24], tb_job_candidates(job), cfg_candidates));
 endfunction
 
 task test_latency();
@@ -78,10 +82,10 @@ task test_latency();
   test_case();
   if (!jobs_measured()) return;
   foreach (case_jobs[i]) begin
-    expect_fine_step(case_jobs[i]);
+    expect_fine_step(case_jobs[i], 1'b1);
     figure = tb_measure_pkg::commits[i].cycle - tb_measure_pkg::starts[i].cycle;
-    $display("tb: measure latency on %s: job seq %0d, %0d cycles from job start to record commit, target %0d",
-             build, tb_measure_pkg::starts[i].seq, figure, latency_target());
+    $display("tb: measure latency on %s: job seq %0d, %0d candidates, %0d cycles from job start to record commit, target %0d",
+             build, tb_measure_pkg::starts[i].seq, tb_job_candidates(case_jobs[i]), figure, latency_target());
     check(figure <= latency_target(), $sformatf(
           "latency of job seq %0d is %0d cycles, above the target of %0d",
           tb_measure_pkg::starts[i].seq,
@@ -101,6 +105,7 @@ task test_throughput();
   test_case();
   if (!jobs_measured()) return;
   count = case_jobs.size();
+  foreach (case_jobs[i]) expect_fine_step(case_jobs[i], 1'b1);
   check(count >= 2, $sformatf("a throughput run needs at least two jobs, the case has %0d", count));
   span = tb_measure_pkg::commits[count-1].cycle - tb_measure_pkg::starts[0].cycle;
   per_prn = real'(span) / count;

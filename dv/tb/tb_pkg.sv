@@ -55,6 +55,25 @@ package tb_pkg;
     input int half
   );
 
+  // detection trials of the model's trial run
+  import "DPI-C" function int tb_trial_select(
+    input int index,
+    input longint base,
+    input int m
+  );
+  import "DPI-C" function void tb_trial_truth(
+    output real delay,
+    output real doppler
+  );
+  import "DPI-C" function int tb_trial_record(
+    input int rows,
+    input int m,
+    output int unsigned word0,
+    output int unsigned word1,
+    output int unsigned word2,
+    output int unsigned word3
+  );
+
   // expected results
   import "DPI-C" function void tb_set_build(
     input int banks,
@@ -73,7 +92,8 @@ package tb_pkg;
     input int scale_signal,
     input int scale_inverse,
     input int shifts,
-    input int fine_threshold
+    input int fine_threshold,
+    input int candidates
   );
   import "DPI-C" function int tb_job_frames(
     input int job,
@@ -125,6 +145,19 @@ package tb_pkg;
     input int job,
     output int unsigned word0
   );
+  import "DPI-C" function int tb_job_candidates(input int job);
+  import "DPI-C" function int tb_job_candidate(
+    input int job,
+    input int rank,
+    output int slot,
+    output int m,
+    output int start,
+    output int doppler,
+    output int unsigned if_step,
+    output longint peak,
+    output int tap,
+    output int row
+  );
   import "DPI-C" function void tb_job_capture_error(input int job);
   import "DPI-C" function void tb_job_describe(input int job);
 
@@ -137,6 +170,13 @@ package tb_pkg;
   localparam int STEP_PORT = 6;
   localparam int STEP_READY = 7;
   localparam int STEP_STARTED = 8;
+  localparam int STEP_RANK = 9;
+  localparam int STEP_CANDIDATES = 10;
+
+  // reset values of the configuration registers that the model needs
+  localparam int FINE_THRESHOLD_AT_RESET = 'h0628;
+  localparam int CANDIDATES_AT_RESET = 4;
+  localparam int CANDIDATES_MAX = 4;
 
   // capture modes: the front end at 16.368 MHz, the front end at a fast rate, or the fast front end
   // followed by the snapshot written by backdoor
@@ -262,9 +302,70 @@ package tb_pkg;
       for (int f = 0; f < tb_job_frames(job, lane); f++) frame_queue[lane].push_back('{job, f});
       for (int r = 0; r < tb_job_rows(job, lane); r++) row_queue[lane].push_back('{job, r});
     end
+    fine_jobs.push_back(job);
     record_queue.push_back(job);
     if (port_enable) port_queue.push_back(job);
   endfunction
+
+  // candidates still expected at the fine bank
+  function automatic int fine_outstanding();
+    int count = 0;
+    foreach (fine_jobs[i]) count += tb_job_candidates(fine_jobs[i]) - (i == 0 ? fine_rank : 0);
+    return count;
+  endfunction
+
+  function automatic void fine_command(int slot, int m, int start, int doppler, int unsigned if_step, time now);
+    int exp_slot, exp_m, exp_start, exp_doppler, exp_tap, exp_row;
+    int unsigned exp_if_step;
+    longint exp_peak;
+    fine_commands++;
+    if (!armed) return;
+    while (fine_jobs.size() > 0 && fine_rank >= tb_job_candidates(fine_jobs[0])) begin
+      void'(fine_jobs.pop_front());
+      fine_rank = 0;
+    end
+    if (fine_jobs.size() == 0) begin
+      fail($sformatf("unexpected fine command: slot %0d M %0d s0 %0d dc %0d (t=%0t)", slot, m, start, doppler, now));
+      return;
+    end
+    void'(tb_job_candidate(fine_jobs[0], fine_rank, exp_slot, exp_m, exp_start, exp_doppler, exp_if_step, exp_peak,
+                           exp_tap, exp_row));
+    check(slot == exp_slot && m == exp_m && start == exp_start && doppler == exp_doppler && if_step == exp_if_step,
+          $sformatf("job %0d candidate %0d: fine command slot %0d M %0d s0 %0d dc %0d IF step 0x%08h; model slot %0d M %0d s0 %0d dc %0d IF step 0x%08h (t=%0t)",
+                    fine_jobs[0], fine_rank, slot, m, start, doppler, if_step, exp_slot, exp_m, exp_start,
+                    exp_doppler, exp_if_step, now));
+    fine_result_queue.push_back('{fine_jobs[0], fine_rank});
+    fine_rank++;
+  endfunction
+
+  function automatic void fine_result(longint peak, int tap, int row, time now);
+    int exp_slot, exp_m, exp_start, exp_doppler, exp_tap, exp_row;
+    int unsigned exp_if_step;
+    longint exp_peak;
+    item_t next;
+    fine_results++;
+    if (!armed) return;
+    if (fine_result_queue.size() == 0) begin
+      fail($sformatf("unexpected fine result: peak %0d row %0d tap %0d (t=%0t)", peak, row, tap, now));
+      return;
+    end
+    next = fine_result_queue.pop_front();
+    void'(tb_job_candidate(next.job, next.item, exp_slot, exp_m, exp_start, exp_doppler, exp_if_step, exp_peak,
+                           exp_tap, exp_row));
+    fine_checked++;
+    check(peak == exp_peak && tap == exp_tap && row == exp_row, $sformatf(
+          "job %0d candidate %0d: fine result peak %0d row %0d tap %0d; model peak %0d row %0d tap %0d (t=%0t)",
+          next.job, next.item, peak, row, tap, exp_peak, exp_row, exp_tap, now));
+  endfunction
+
+  // fine bank: jobs in order, each with one command and one result per candidate; the candidates of
+  // a job are known once its snapshot is placed, so they are counted when its first command arrives
+  int fine_jobs[$];
+  int fine_rank = 0;
+  item_t fine_result_queue[$];
+  int fine_commands = 0;
+  int fine_results = 0;
+  int fine_checked = 0;
 
   // drop unit-level expectations after an abort or core reset
   function automatic void disarm();
@@ -273,6 +374,9 @@ package tb_pkg;
       frame_queue[lane].delete();
       row_queue[lane].delete();
     end
+    fine_jobs.delete();
+    fine_rank = 0;
+    fine_result_queue.delete();
   endfunction
 
   function automatic void rearm();
@@ -517,6 +621,9 @@ package tb_pkg;
         );
     end
     if (record_queue.size() != 0) $display("tb: %0d records still expected", record_queue.size());
+    if (fine_jobs.size() != 0 || fine_result_queue.size() != 0)
+      $display("tb: %0d fine commands and %0d fine results still expected", fine_outstanding(),
+               fine_result_queue.size());
     if (port_queue.size() != 0)
       $display("tb: %0d jobs still watched on the result port", port_queue.size());
   endfunction
@@ -533,9 +640,9 @@ package tb_pkg;
     if (counted < 0)
       $display("tb: this simulator reports assertion failures of the design in its exit status");
     $display(
-        "tb: %s %s on %s: %0d checks, %0d errors, %0d frames, %0d samples, %0d rows, %0d records, %0d hits, %0d cycles",
+        "tb: %s %s on %s: %0d checks, %0d errors, %0d frames, %0d samples, %0d rows, %0d fine results, %0d records, %0d hits, %0d cycles",
         test, errors == 0 ? "PASSED" : "FAILED", build, checks, errors, frames_checked,
-        samples_checked, rows_checked, records_checked, hits_checked, cycles);
+        samples_checked, rows_checked, fine_checked, records_checked, hits_checked, cycles);
     if (errors != 0) $fatal(1, "tb: %s failed with %0d errors", test, errors);
     $finish;
   endfunction

@@ -9,6 +9,7 @@ dv/tb/tb_measure.sv
 dv/tb/tb_cover.sv
 dv/tb/tb_env.sv
 dv/tb/tb_fft_monitor.sv
+dv/tb/tb_fine_monitor.sv
 dv/tb/tb_detector_monitor.sv
 dv/tb/tb_bank_probe.sv
 dv/tb/tb.sv

@@ -18,10 +18,11 @@ task check_reset_values();
   apb_expect(REG_SCALE_SIGNAL, 0);
   apb_expect(REG_SCALE_INVERSE, 32'h03f);
   apb_expect(REG_SHIFTS, 32'h0707);
-  apb_expect(REG_FINE_THRESHOLD, 32'h0613);
+  apb_expect(REG_FINE_THRESHOLD, FINE_THRESHOLD_AT_RESET);
   apb_expect(REG_SAT_FLAGS, 0);
   apb_expect(REG_ERROR_FLAGS, 0);
   apb_expect(REG_POWER_FORCE, 0);
+  apb_expect(REG_CANDIDATES, CANDIDATES_AT_RESET);
   apb_expect(REG_JOB_CODE, 0);
   apb_expect(REG_JOB_SEARCH, 0);
   apb_expect(REG_JOB_THRESHOLD, 0);
@@ -56,7 +57,7 @@ task test_smoke();
   check_rw(REG_SCALE_SIGNAL, 32'h7ff, 0);
   check_rw(REG_SCALE_INVERSE, 32'h7ff, 32'h3f);
   check_rw(REG_SHIFTS, 32'h1f1f, 32'h0707);
-  check_rw(REG_FINE_THRESHOLD, 32'hffff, 32'h0613);
+  check_rw(REG_FINE_THRESHOLD, 32'hffff, FINE_THRESHOLD_AT_RESET);
   check_rw(REG_POWER_FORCE, 32'h000f_007f, 0);
   check_rw(REG_JOB_CODE, 32'hff3f, 0);
   check_rw(REG_JOB_SEARCH, 32'h001f_1fff, 0);
@@ -69,6 +70,9 @@ task test_smoke();
     apb_write(REG_CAPTURE_LEN, len);
     apb_expect(REG_CAPTURE_LEN, len);
   end
+
+  // candidate count: 1 to 3, and a write of 0 is refused and ignored
+  check_candidates_register();
 
   // capture length out of range is refused and ignored
   apb_write(REG_CAPTURE_LEN, 2);
@@ -89,7 +93,6 @@ task test_smoke();
 
   // unmapped addresses and slots beyond the build: error, read data 0, writes ignored
   unmapped = '{
-      14'h044,
       14'h048,
       14'h04c,
       14'h068,
@@ -193,6 +196,11 @@ task run_step(input int index);
     STEP_PORT: set_port_enable(arg[0] != 0);
     STEP_READY: vif.ready_percent = arg[0];
     STEP_STARTED: wait_queue_empty();
+    STEP_RANK: expect_rank(case_jobs[case_jobs.size()-1], arg[0], "case job");
+    STEP_CANDIDATES:
+    check(tb_job_candidates(case_jobs[case_jobs.size()-1]) == arg[0], $sformatf(
+          "the model verifies %0d candidates of case job %0d, the case needs %0d",
+          tb_job_candidates(case_jobs[case_jobs.size()-1]), case_jobs[case_jobs.size()-1], arg[0]));
     default: fail($sformatf("case step %0d has no meaning (%0d)", index, kind));
   endcase
 endtask
@@ -241,6 +249,7 @@ task run_test(string name);
     "dr08": test_dr08();
     "dr09": test_dr09();
     "latency", "throughput", "power_idle", "power_job", "noise": run_measure_test(name);
+    "candidates_register", "abort_candidates", "trial": run_candidates_test(name);
     default: run_control_test(name);
   endcase
 endtask

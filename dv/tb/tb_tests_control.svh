@@ -1214,7 +1214,7 @@ task test_hit_bar();
   for (int rows = 1; rows <= 9 && !found; rows += 2) begin
     for (int m = 1; m <= 2 && !found; m++) begin
       probe = tb_job_new(next_seq, 0, control_prn, 6, rows, m, 'h0800, cfg_if_step, cfg_scale_code,
-                         cfg_scale_signal, cfg_scale_inverse, cfg_shifts, cfg_fine_threshold);
+                         cfg_scale_signal, cfg_scale_inverse, cfg_shifts, cfg_fine_threshold, cfg_candidates);
       void'(tb_job_record(probe, w0, w1, w2, w3));
       if (record_kind(w0) <= int'(KIND_MISS) && !w0[17] && !w0[16] && w3 != 0) begin
         ratio = (longint'(w2) * 256) / longint'(w3);
