@@ -1,6 +1,6 @@
 // register reset values of the build
 function logic [31:0] id_value();
-  return {8'h5a, 1'b0, 7'(code_slots), 3'(lanes), 5'(banks), 8'd1};
+  return {8'h5a, 1'b0, 7'(code_slots), 3'(lanes), 5'(banks), 8'd2};
 endfunction
 
 task check_reset_values();
