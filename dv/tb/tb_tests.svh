@@ -249,7 +249,7 @@ task run_test(string name);
     "dr08": test_dr08();
     "dr09": test_dr09();
     "latency", "throughput", "power_idle", "power_job", "noise": run_measure_test(name);
-    "candidates_register", "abort_candidates", "trial": run_candidates_test(name);
+    "candidates_register", "candidates_config", "abort_candidates", "trial": run_candidates_test(name);
     default: run_control_test(name);
   endcase
 endtask

@@ -7,17 +7,18 @@ task expect_rank(input int job, input int rank, input string what);
         what, w0, job, w0[17], w0[19:18], rank));
 endtask
 
-// reset value, every value, and refused writes; the field is bits [2:0], as for CAPTURE_LEN the bits
-// above it are ignored
+// reset value, every value, and refused writes; the range check looks at bits [2:0] only
 task check_candidates_register();
-  int unsigned refused[6] = '{0, 5, 6, 7, 32'hffff_fff8, 32'hffff_fffd};
+  int unsigned refused[7] = '{0, 5, 6, 7, 8, 32'hffff_fff8, 32'hffff_fffd};
   apb_expect(REG_CANDIDATES, CANDIDATES_AT_RESET);
   for (int value = 1; value <= CANDIDATES_MAX; value++) begin
     apb_write(REG_CANDIDATES, value);
     apb_expect(REG_CANDIDATES, value);
   end
-  apb_write(REG_CANDIDATES, 32'hffff_fff1);
+  apb_write(REG_CANDIDATES, 9);
   apb_expect(REG_CANDIDATES, 1);
+  apb_write(REG_CANDIDATES, 12);
+  apb_expect(REG_CANDIDATES, 4);
   apb_write(REG_CANDIDATES, 32'hffff_fffa);
   apb_expect(REG_CANDIDATES, 2);
   foreach (refused[i]) begin
@@ -26,6 +27,20 @@ task check_candidates_register();
   end
   apb_write(REG_CANDIDATES, CANDIDATES_AT_RESET);
   apb_expect(REG_CANDIDATES, CANDIDATES_AT_RESET);
+endtask
+
+// the register on its own, then its value after a second core reset
+task test_candidates_register();
+  reset_all();
+  first_access();
+  check_reset_values();
+  check_candidates_register();
+  apb_write(REG_CANDIDATES, 1);
+  core_reset(3);
+  shadow_reset();
+  first_access();
+  check_reset_values();
+  apb_expect(REG_ERROR_FLAGS, 0);
 endtask
 
 // jobs of the case's PRN in slot 0, whose third candidate is the signal
@@ -40,15 +55,15 @@ task wait_queued(input string what);
   wait_status(32'h0000_3f00, 32'h0000_0100, 64'd200_000, what);
 endtask
 
-// CANDIDATES is sampled when a job starts: written while the job waits in the queue it applies, written
-// after the start or refused it does not; each job's RANK tells the values apart
-task test_candidates_register();
+// CANDIDATES is sampled when a job starts: written during the coarse step of job A while job B waits in
+// the queue, it applies to B and not to A; written after a start or refused it does not apply; each
+// job's RANK tells the values apart
+task test_candidates_config();
   int jobs[4];
   reset_all();
   first_access();
   setup_steps();
   set_port_enable(1'b1);
-  check_candidates_register();
   capture(2, CAPTURE_BACKDOOR);
 
   push_candidates_job(jobs[0]);
@@ -202,6 +217,7 @@ task run_candidates_test(input string name);
   if ($value$plusargs("abort=%s", how)) abort_by_pin = how == "pin";
   case (name)
     "candidates_register": test_candidates_register();
+    "candidates_config": test_candidates_config();
     "abort_candidates": test_abort_candidates();
     "trial": test_trial();
     default: fail($sformatf("unknown test %s", name));
