@@ -637,6 +637,7 @@ task test_errors();
       REG_CAPTURE_LEN,
       REG_IF_STEP,
       REG_SHIFTS,
+      REG_CANDIDATES,
       REG_ERROR_FLAGS,
       REG_JOB_CODE,
       REG_JOB_PUSH,
@@ -646,7 +647,6 @@ task test_errors();
       REG_RESULT_WORD3
   };
   unmapped = '{
-      14'h044,
       14'h048,
       14'h04c,
       14'h068,
@@ -676,6 +676,7 @@ task test_errors();
   apb_expect(REG_CAPTURE_LEN, 2);
   apb_expect(REG_IF_STEP, cfg_if_step);
   apb_expect(REG_SHIFTS, cfg_shifts);
+  apb_expect(REG_CANDIDATES, cfg_candidates);
   apb_expect(REG_JOB_CODE, {16'd0, 8'(control_prn), 2'b00, 6'd0});
   apb_expect(REG_RESULT_LEVEL, 1);
   apb_expect(REG_IRQ_STATUS, irq_status);
