@@ -1,10 +1,13 @@
 module sacq_code_nco #(
-    parameter TAPS = 35,
+    parameter LINE = 38,
+    parameter PARALLEL = 4,
+    parameter PREROLL = 9,
     parameter START_W = 14,
     parameter DOPPLER_W = 16,
     parameter FRAC_W = 32,
     parameter CHIP_W = 10,
     parameter CHIPS = 1023,
+    parameter SLOT_W = 6,
     parameter WORD_W = 32,
     parameter WORD_INDEX_W = 5,
     parameter RATE_NOMINAL = 32'h1000_0000,
@@ -16,23 +19,26 @@ module sacq_code_nco #(
     input  wire                    flush,
     output wire                    busy,
     input  wire                    load,
+    input  wire [      SLOT_W-1:0] slot,
     input  wire [     START_W-1:0] start,
     input  wire [   DOPPLER_W-1:0] doppler,
     input  wire                    active,
     output wire                    ready,
     output wire                    m_code_valid,
     input  wire                    m_code_ready,
+    output wire [      SLOT_W-1:0] m_code_slot,
     output wire [WORD_INDEX_W-1:0] m_code_word,
     input  wire                    s_code_rvalid,
     input  wire [      WORD_W-1:0] s_code_rdata,
     output wire                    step_ok,
     input  wire                    step,
-    output wire [        TAPS-1:0] line
+    output wire [        LINE-1:0] line
 );
 
   // The rate 2^28 + (dc x 10,905 + 128) / 2^8 stays below 2^29 for every
-  // 16-bit dc, so 29 bits hold it.
+  // 16-bit dc, so 29 bits hold it, and four steps stay below one chip.
   localparam RATE_W = 29;
+  localparam MULTIPLE_W = RATE_W + $clog2(PARALLEL);
   localparam RATE_LOW_W = 16;
   localparam RATE_HIGH_W = RATE_W - RATE_LOW_W;
   localparam K_W = 15;
@@ -45,15 +51,19 @@ module sacq_code_nco #(
   localparam BIT_W = CHIP_W - WORD_INDEX_W;
   localparam SETUP_STAGES = 5;
   localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  localparam OUTSTANDING_W = LEVEL_W + 1;
+  localparam CLAIM_W = LEVEL_W + 1;
 
   localparam signed [K_W-1:0] K = RATE_K;
   localparam signed [PRODUCT_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
   localparam [RATE_W-1:0] NOMINAL = RATE_NOMINAL[RATE_W-1:0];
-  localparam [COUNT_W-1:0] PREROLL = TAPS - 1;
+  localparam [COUNT_W-1:0] PREROLL_CHIPS = PREROLL * PARALLEL;
   localparam [WHOLE_W-1:0] WHOLE_CHIPS = CHIPS;
   localparam [CHIP_W-1:0] LAST_CHIP = CHIPS - 1;
   localparam [CHIP_W-1:0] CHIP_COUNT = CHIPS;
+  localparam [WORD_INDEX_W-1:0] LAST_WORD = LAST_CHIP[CHIP_W-1:BIT_W];
+  localparam [BIT_W-1:0] LAST_BIT = {BIT_W{1'b1}};
+  localparam [BIT_W-1:0] LAST_WORD_BIT = LAST_CHIP[BIT_W-1:0];
+  localparam [CLAIM_W-1:0] CLAIM_LIMIT = FIFO_DEPTH;
 
   // setup pipeline
   reg [SETUP_STAGES-1:0] setup_reg;
@@ -66,7 +76,7 @@ module sacq_code_nco #(
     end
   end
 
-  // code rate
+  // code rate and its multiples
   reg signed  [PRODUCT_W-1:0] rate_product_reg;
   reg         [  COUNT_W-1:0] count_reg;
   reg         [   RATE_W-1:0] rate_reg;
@@ -82,14 +92,35 @@ module sacq_code_nco #(
   always @(posedge clk) begin
     if (load) begin
       rate_product_reg <= rate_product;
-      count_reg        <= {1'b0, start} + PREROLL;
+      count_reg        <= {1'b0, start} + PREROLL_CHIPS;
     end
     if (setup_reg[0]) begin
       rate_reg <= NOMINAL + {{(RATE_W - ADJUST_W) {rate_adjust[ADJUST_W-1]}}, rate_adjust};
     end
   end
 
-  // start phase, (-(s0 + 34) R) mod (1,023 x 2^32), as a split multiply
+  wire [PARALLEL*MULTIPLE_W-1:0] multiples;
+
+  genvar k;
+  assign multiples[MULTIPLE_W-1:0] = {{(MULTIPLE_W - RATE_W) {1'b0}}, rate_reg};
+
+  generate
+    for (k = 2; k <= PARALLEL; k = k + 1) begin : g_multiple
+      localparam [MULTIPLE_W-1:0] FACTOR = k;
+
+      reg [MULTIPLE_W-1:0] multiple_reg;
+
+      always @(posedge clk) begin
+        if (setup_reg[1]) begin
+          multiple_reg <= {{(MULTIPLE_W - RATE_W) {1'b0}}, rate_reg} * FACTOR;
+        end
+      end
+
+      assign multiples[(k-1)*MULTIPLE_W+:MULTIPLE_W] = multiple_reg;
+    end
+  endgenerate
+
+  // start phase, (-(s0 + pre-roll) R) mod (1,023 x 2^32), as a split multiply
   wire [COUNT_W+RATE_LOW_W-1:0] partial_low = count_reg * rate_reg[RATE_LOW_W-1:0];
   wire [COUNT_W+RATE_HIGH_W-1:0] partial_high = count_reg * rate_reg[RATE_W-1:RATE_LOW_W];
 
@@ -128,11 +159,29 @@ module sacq_code_nco #(
       LAST_CHIP - whole_reg;
   wire [FRAC_W-1:0] start_frac = -frac_reg;
 
-  // phase accumulator
-  reg [FRAC_W-1:0] phase_frac_reg;
-  reg [CHIP_W-1:0] chip_reg;
-  reg ready_reg;
-  wire [FRAC_W:0] frac_sum = {1'b0, phase_frac_reg} + {{(FRAC_W + 1 - RATE_W) {1'b0}}, rate_reg};
+  // phase accumulator, one chip crossing at most per step
+  reg  [FRAC_W-1:0] phase_frac_reg;
+  reg  [CHIP_W-1:0] chip_reg;
+  reg               ready_reg;
+  wire [PARALLEL:0] crossed;
+  wire [FRAC_W-1:0] frac_next;
+
+  assign crossed[0] = 1'b0;
+
+  generate
+    for (k = 1; k <= PARALLEL; k = k + 1) begin : g_phase
+      wire [FRAC_W:0] frac_sum = {1'b0, phase_frac_reg} +
+          {{(FRAC_W + 1 - MULTIPLE_W) {1'b0}}, multiples[(k-1)*MULTIPLE_W+:MULTIPLE_W]};
+
+      assign crossed[k] = frac_sum[FRAC_W];
+
+      if (k == PARALLEL) begin : g_last
+        assign frac_next = frac_sum[FRAC_W-1:0];
+      end
+    end
+  endgenerate
+
+  wire advance = crossed[PARALLEL];
   wire [CHIP_W-1:0] chip_up = (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -150,14 +199,15 @@ module sacq_code_nco #(
       phase_frac_reg <= start_frac;
       chip_reg       <= start_chip;
     end else if (step) begin
-      phase_frac_reg <= frac_sum[FRAC_W-1:0];
-      if (frac_sum[FRAC_W]) begin
+      phase_frac_reg <= frac_next;
+      if (advance) begin
         chip_reg <= chip_up;
       end
     end
   end
 
-  // code word requests, in chip order from the start word
+  // word requests in chip order from the start word; the address moves only
+  // with a new request, so it holds while the port is idle
   wire request_accept = m_code_valid & m_code_ready;
   wire [LEVEL_W-1:0] fifo_level;
   wire fifo_valid;
@@ -169,36 +219,46 @@ module sacq_code_nco #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg request_valid_reg;
+  reg [SLOT_W-1:0] request_slot_reg;
   reg [WORD_INDEX_W-1:0] request_word_reg;
-  reg [OUTSTANDING_W-1:0] outstanding_reg;
-  wire [OUTSTANDING_W-1:0] reserved = outstanding_reg + {{(OUTSTANDING_W - LEVEL_W) {1'b0}}, fifo_level};
+  reg [WORD_INDEX_W-1:0] word_next_reg;
+  reg [CLAIM_W-1:0] outstanding_reg;
   wire fetch = active & ready_reg;
+  wire [CLAIM_W-1:0] claimed = outstanding_reg + {{(CLAIM_W - LEVEL_W) {1'b0}}, fifo_level} +
+      {{(CLAIM_W - 1) {1'b0}}, request_valid_reg};
+  wire request_waiting = request_valid_reg & ~m_code_ready;
+  wire request_new = ~request_waiting & ~flush & fetch & (claimed < CLAIM_LIMIT);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       request_valid_reg <= 1'b0;
-    end else if (request_valid_reg) begin
-      request_valid_reg <= ~m_code_ready;
     end else begin
-      request_valid_reg <= fetch && (reserved < FIFO_DEPTH);
+      request_valid_reg <= request_waiting | request_new;
     end
   end
 
   always @(posedge clk) begin
     if (setup_reg[SETUP_STAGES-1]) begin
-      request_word_reg <= start_chip[CHIP_W-1:BIT_W];
-    end else if (request_accept) begin
-      request_word_reg <= request_word_reg + 1'b1;
+      word_next_reg <= start_chip[CHIP_W-1:BIT_W];
+    end else if (request_new) begin
+      word_next_reg <= word_next_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_new) begin
+      request_slot_reg <= slot;
+      request_word_reg <= word_next_reg;
     end
   end
 
   // Responses of reads accepted before a flush still arrive and are dropped.
   always @(posedge clk) begin
     if (!rst_n) begin
-      outstanding_reg <= {OUTSTANDING_W{1'b0}};
+      outstanding_reg <= {CLAIM_W{1'b0}};
     end else begin
-      outstanding_reg <= outstanding_reg + {{(OUTSTANDING_W - 1) {1'b0}}, request_accept} -
-          {{(OUTSTANDING_W - 1) {1'b0}}, s_code_rvalid};
+      outstanding_reg <= outstanding_reg + {{(CLAIM_W - 1) {1'b0}}, request_accept} -
+          {{(CLAIM_W - 1) {1'b0}}, s_code_rvalid};
     end
   end
 
@@ -218,51 +278,68 @@ module sacq_code_nco #(
       .level  (fifo_level)
   );
 
-  // chip lookup, moving to the next word when the chip crosses into it
-  reg                     use_next_reg;
-  reg  [      WORD_W-1:0] word_reg;
-  reg  [WORD_INDEX_W-1:0] word_index_reg;
+  // word window, the word of the current chip and the one after it, so that
+  // a step can reach the next chip
+  reg                     current_valid_reg;
+  reg                     following_valid_reg;
+  reg  [      WORD_W-1:0] current_word_reg;
+  reg  [      WORD_W-1:0] following_word_reg;
   wire [WORD_INDEX_W-1:0] chip_word = chip_reg[CHIP_W-1:BIT_W];
   wire [       BIT_W-1:0] chip_bit = chip_reg[BIT_W-1:0];
-  wire                    code_bit = use_next_reg ? fifo_word[chip_bit] : word_reg[chip_bit];
+  wire                    word_end = chip_bit == ((chip_word == LAST_WORD) ? LAST_WORD_BIT : LAST_BIT);
+  wire                    bit_now = current_word_reg[chip_bit];
+  wire                    bit_after = word_end ? following_word_reg[0] : current_word_reg[chip_bit+1'b1];
+  wire                    word_move = step & advance & word_end;
+  wire                    fill_current = ~current_valid_reg & fifo_valid;
+  wire                    fill_following = current_valid_reg & ~following_valid_reg & fifo_valid;
 
-  // Whether the next step needs the fifo head is kept in a register, worked
-  // out from the chip after the step, to keep the compare out of the step
-  // decision that enables every phase accumulator.
-  wire [WORD_INDEX_W-1:0] chip_word_next = frac_sum[FRAC_W] ? chip_up[CHIP_W-1:BIT_W] : chip_word;
-  wire [WORD_INDEX_W-1:0] word_index_next = use_next_reg ? chip_word : word_index_reg;
-
-  assign fifo_pop = step & use_next_reg;
+  assign fifo_pop = word_move | fill_current | fill_following;
 
   always @(posedge clk) begin
-    if (!rst_n || flush || load) begin
-      use_next_reg <= 1'b1;
-    end else if (step) begin
-      use_next_reg <= (chip_word_next != word_index_next);
+    if (!rst_n || flush || !fetch) begin
+      current_valid_reg   <= 1'b0;
+      following_valid_reg <= 1'b0;
+    end else if (fill_current) begin
+      current_valid_reg <= 1'b1;
+    end else if (word_move || fill_following) begin
+      following_valid_reg <= fifo_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (fifo_pop) begin
-      word_reg       <= fifo_word;
-      word_index_reg <= chip_word;
+    if (fill_current) begin
+      current_word_reg <= fifo_word;
+    end else if (word_move) begin
+      current_word_reg   <= following_word_reg;
+      following_word_reg <= fifo_word;
+    end else if (fill_following) begin
+      following_word_reg <= fifo_word;
     end
   end
 
-  // delay line, tap 0 newest
-  reg [TAPS-1:0] line_reg;
+  // delay line, newest chip at bit 0
+  wire [PARALLEL-1:0] chips;
+
+  generate
+    for (k = 0; k < PARALLEL; k = k + 1) begin : g_chip
+      assign chips[PARALLEL-1-k] = crossed[k] ? bit_after : bit_now;
+    end
+  endgenerate
+
+  reg [LINE-1:0] line_reg;
 
   always @(posedge clk) begin
     if (step) begin
-      line_reg <= {line_reg[TAPS-2:0], code_bit};
+      line_reg <= {line_reg[LINE-PARALLEL-1:0], chips};
     end
   end
 
-  assign step_ok      = ready_reg & (~use_next_reg | fifo_valid);
+  assign step_ok      = ready_reg & current_valid_reg & following_valid_reg;
   assign line         = line_reg;
   assign ready        = ready_reg;
   assign m_code_valid = request_valid_reg;
+  assign m_code_slot  = request_slot_reg;
   assign m_code_word  = request_word_reg;
-  assign busy         = request_valid_reg | (outstanding_reg != {OUTSTANDING_W{1'b0}});
+  assign busy         = request_valid_reg | (outstanding_reg != {CLAIM_W{1'b0}});
 
 endmodule

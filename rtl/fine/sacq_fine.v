@@ -39,8 +39,10 @@ module sacq_fine (
   localparam FINE_ROW_W = 2;
   localparam CHIP_W = CODE_PHASE_W - CODE_PHASE_FRAC_W;
   localparam MIX_W = 4;
-  localparam SAMPLE_INDEX_W = CODE_PHASE_SAMPLE_W;
-  localparam PREROLL_W = 6;
+  localparam GROUP_W = FINE_PARALLEL * SAMPLE_W;
+  localparam LANE_W = FINE_ROWS * FINE_PARALLEL * MIX_W;
+  localparam GROUP_INDEX_W = $clog2(FINE_GROUPS_PER_MS);
+  localparam PREROLL_W = $clog2(FINE_PREROLL + 1);
   localparam CELLS = FINE_ROWS * FINE_TAPS;
 
   input wire clk;
@@ -72,46 +74,44 @@ module sacq_fine (
   input wire s_code_rvalid;
   input wire [CODE_WORD_W-1:0] s_code_rdata;
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_SETUP = 3'd1;
-  localparam [2:0] STATE_RUN = 3'd2;
-  localparam [2:0] STATE_FINISH = 3'd3;
-  localparam [2:0] STATE_RESULT = 3'd4;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_SETUP = 2'd1;
+  localparam [1:0] STATE_RUN = 2'd2;
 
-  localparam integer PREROLL_VALUE = FINE_TAPS - 1;
-  localparam integer LAST_SAMPLE_VALUE = SAMPLES_PER_MS - 1;
+  localparam integer LAST_GROUP_VALUE = FINE_GROUPS_PER_MS - 1;
   localparam integer LAST_ROW_VALUE = FINE_ROWS - 1;
   localparam integer LAST_TAP_VALUE = FINE_TAPS - 1;
-  localparam [PREROLL_W-1:0] PREROLL_STEPS = PREROLL_VALUE[PREROLL_W-1:0];
-  localparam [SAMPLE_INDEX_W-1:0] LAST_SAMPLE = LAST_SAMPLE_VALUE[SAMPLE_INDEX_W-1:0];
+  localparam [PREROLL_W-1:0] PREROLL_STEPS = FINE_PREROLL[PREROLL_W-1:0];
+  localparam [GROUP_INDEX_W-1:0] LAST_GROUP = LAST_GROUP_VALUE[GROUP_INDEX_W-1:0];
   localparam [FINE_ROW_W-1:0] LAST_ROW = LAST_ROW_VALUE[FINE_ROW_W-1:0];
   localparam [FINE_TAP_W-1:0] LAST_TAP = LAST_TAP_VALUE[FINE_TAP_W-1:0];
 
-  reg  [                    2:0] state_reg;
-  reg  [                    2:0] state_next;
+  reg  [              1:0] state_reg;
+  reg  [              1:0] state_next;
 
-  wire                           code_busy;
-  wire                           code_ready;
-  wire                           code_step_ok;
-  wire                           samples_busy;
-  wire                           sample_ok;
-  wire [                    1:0] sample;
-  wire                           max_busy;
-  wire                           max_valid;
-  wire [         FINE_SUM_W-1:0] max_peak;
-  wire [         FINE_ROW_W-1:0] max_row;
-  wire [         FINE_TAP_W-1:0] max_tap;
+  wire                     code_busy;
+  wire                     code_ready;
+  wire                     code_step_ok;
+  wire                     samples_busy;
+  wire                     group_ok;
+  wire [      GROUP_W-1:0] group;
+  wire                     max_busy;
+  wire                     max_valid;
+  wire [   FINE_SUM_W-1:0] max_peak;
+  wire [   FINE_ROW_W-1:0] max_row;
+  wire [   FINE_TAP_W-1:0] max_tap;
 
-  // command
-  wire                           fetch_busy = code_busy | samples_busy;
-  wire                           command_accept = s_cmd_valid & s_cmd_ready;
+  // command, taken once the previous command's last group has been stepped
+  // in, while its last dump and its result drain
+  wire                     fetch_busy = code_busy | samples_busy;
+  wire                     command_accept = s_cmd_valid & s_cmd_ready;
 
-  reg  [             SLOT_W-1:0] slot_reg;
-  reg  [                M_W-1:0] banks_reg;
+  reg  [       SLOT_W-1:0] slot_reg;
+  reg  [          M_W-1:0] banks_reg;
   reg  [CODE_PHASE_SAMPLE_W-1:0] start_reg;
-  reg  [          DOPPLER_W-1:0] doppler_reg;
-  reg  [              NCO_W-1:0] if_step_reg;
-  reg                            load_reg;
+  reg  [    DOPPLER_W-1:0] doppler_reg;
+  reg  [        NCO_W-1:0] if_step_reg;
+  reg                      load_reg;
 
   always @(posedge clk) begin
     if (command_accept) begin
@@ -131,19 +131,20 @@ module sacq_fine (
     end
   end
 
-  // step issue, 34 code steps ahead of sample 0 then one per sample
-  reg [PREROLL_W-1:0] preroll_count_reg;
-  reg [SAMPLE_INDEX_W-1:0] sample_index_reg;
-  reg [M_W-1:0] ms_index_reg;
+  // steps, the pre-roll ahead of group 0 then one group of samples each
+  reg  [    PREROLL_W-1:0] preroll_count_reg;
+  reg  [GROUP_INDEX_W-1:0] group_index_reg;
+  reg  [          M_W-1:0] ms_index_reg;
+  reg                      preroll_reg;
 
-  reg preroll_reg;
-  wire running = (state_reg == STATE_RUN);
-  wire step = running & code_step_ok & (preroll_reg | sample_ok);
-  wire sample_step = step & ~preroll_reg;
-  wire ms_last = (sample_index_reg == LAST_SAMPLE);
-  wire ms_first = (ms_index_reg == {M_W{1'b0}});
-  wire ms_final = (ms_index_reg == banks_reg - 1'b1);
-  wire job_last = sample_step & ms_last & ms_final;
+  wire                     running = (state_reg == STATE_RUN);
+  wire                     step = running & code_step_ok & (preroll_reg | group_ok);
+  wire                     group_step = step & ~preroll_reg;
+  wire                     group_first = (group_index_reg == {GROUP_INDEX_W{1'b0}});
+  wire                     ms_last = (group_index_reg == LAST_GROUP);
+  wire                     ms_first = (ms_index_reg == {M_W{1'b0}});
+  wire                     ms_final = (ms_index_reg == banks_reg - 1'b1);
+  wire                     job_last = group_step & ms_last & ms_final;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -158,16 +159,16 @@ module sacq_fine (
   always @(posedge clk) begin
     if (load_reg) begin
       preroll_count_reg <= PREROLL_STEPS;
-      sample_index_reg  <= {SAMPLE_INDEX_W{1'b0}};
+      group_index_reg   <= {GROUP_INDEX_W{1'b0}};
       ms_index_reg      <= {M_W{1'b0}};
     end else if (step) begin
       if (preroll_reg) begin
         preroll_count_reg <= preroll_count_reg - 1'b1;
       end else if (ms_last) begin
-        sample_index_reg <= {SAMPLE_INDEX_W{1'b0}};
-        ms_index_reg     <= ms_index_reg + 1'b1;
+        group_index_reg <= {GROUP_INDEX_W{1'b0}};
+        ms_index_reg    <= ms_index_reg + 1'b1;
       end else begin
-        sample_index_reg <= sample_index_reg + 1'b1;
+        group_index_reg <= group_index_reg + 1'b1;
       end
     end
   end
@@ -176,12 +177,10 @@ module sacq_fine (
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      STATE_IDLE:   if (command_accept) state_next = STATE_SETUP;
-      STATE_SETUP:  if (code_ready) state_next = STATE_RUN;
-      STATE_RUN:    if (job_last) state_next = STATE_FINISH;
-      STATE_FINISH: if (max_valid) state_next = STATE_RESULT;
-      STATE_RESULT: if (m_res_ready) state_next = STATE_IDLE;
-      default:      state_next = STATE_IDLE;
+      STATE_IDLE:  if (command_accept) state_next = STATE_SETUP;
+      STATE_SETUP: if (code_ready) state_next = STATE_RUN;
+      STATE_RUN:   if (job_last) state_next = STATE_IDLE;
+      default:     state_next = STATE_IDLE;
     endcase
   end
 
@@ -196,15 +195,18 @@ module sacq_fine (
   wire active = (state_reg == STATE_SETUP) | running;
 
   // code phase and delay line
-  wire [FINE_TAPS-1:0] line;
+  wire [FINE_LINE-1:0] line;
 
   sacq_code_nco #(
-      .TAPS        (FINE_TAPS),
+      .LINE        (FINE_LINE),
+      .PARALLEL    (FINE_PARALLEL),
+      .PREROLL     (FINE_PREROLL),
       .START_W     (CODE_PHASE_SAMPLE_W),
       .DOPPLER_W   (DOPPLER_W),
       .FRAC_W      (CODE_PHASE_FRAC_W),
       .CHIP_W      (CHIP_W),
       .CHIPS       (CODE_CHIPS),
+      .SLOT_W      (SLOT_W),
       .WORD_W      (CODE_WORD_W),
       .WORD_INDEX_W(WORD_INDEX_W),
       .RATE_NOMINAL(CODE_RATE_NOMINAL),
@@ -215,12 +217,14 @@ module sacq_fine (
       .flush        (flush),
       .busy         (code_busy),
       .load         (load_reg),
+      .slot         (slot_reg),
       .start        (start_reg),
       .doppler      (doppler_reg),
       .active       (active),
       .ready        (code_ready),
       .m_code_valid (m_code_valid),
       .m_code_ready (m_code_ready),
+      .m_code_slot  (m_code_slot),
       .m_code_word  (m_code_word),
       .s_code_rvalid(s_code_rvalid),
       .s_code_rdata (s_code_rdata),
@@ -235,6 +239,7 @@ module sacq_fine (
       .ADDR_W           (BANK_ADDR_W),
       .WORD_W           (BANK_WORD_W),
       .M_W              (M_W),
+      .PARALLEL         (FINE_PARALLEL),
       .LAST_WORD_SAMPLES(BANK_LAST_WORD_SAMPLES)
   ) u_samples (
       .clk          (clk),
@@ -250,43 +255,49 @@ module sacq_fine (
       .m_snap_addr  (m_snap_addr),
       .s_snap_rvalid(s_snap_rvalid),
       .s_snap_rdata (s_snap_rdata),
-      .sample_ok    (sample_ok),
-      .take         (sample_step),
-      .sample       (sample)
+      .group_ok     (group_ok),
+      .take         (group_step),
+      .group        (group)
   );
 
   // mix stage, a cycle after the step so that the carrier phases advance on
   // a register rather than on the step decision
-  reg mix_valid_reg;
-  reg mix_ms_last_reg;
-  reg mix_ms_first_reg;
-  reg mix_ms_final_reg;
-  reg [1:0] mix_sample_reg;
+  reg               mix_valid_reg;
+  reg               mix_group_first_reg;
+  reg               mix_ms_last_reg;
+  reg               mix_ms_first_reg;
+  reg               mix_ms_final_reg;
+  reg [GROUP_W-1:0] mix_group_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       mix_valid_reg <= 1'b0;
     end else begin
-      mix_valid_reg <= sample_step;
+      mix_valid_reg <= group_step;
     end
   end
 
   always @(posedge clk) begin
-    if (sample_step) begin
-      mix_ms_last_reg  <= ms_last;
-      mix_ms_first_reg <= ms_first;
-      mix_ms_final_reg <= ms_final;
-      mix_sample_reg   <= sample;
+    if (group_step) begin
+      mix_group_first_reg <= group_first;
+      mix_ms_last_reg     <= ms_last;
+      mix_ms_first_reg    <= ms_first;
+      mix_ms_final_reg    <= ms_final;
+      mix_group_reg       <= group;
     end
   end
 
-  wire [FINE_ROWS*MIX_W-1:0] mix_i_pos;
-  wire [FINE_ROWS*MIX_W-1:0] mix_i_neg;
-  wire [FINE_ROWS*MIX_W-1:0] mix_q_pos;
-  wire [FINE_ROWS*MIX_W-1:0] mix_q_neg;
+  // a flush keeps the cell operands as they are
+  wire              mix_take = mix_valid_reg & ~flush;
+
+  wire [LANE_W-1:0] mix_i_pos;
+  wire [LANE_W-1:0] mix_i_neg;
+  wire [LANE_W-1:0] mix_q_pos;
+  wire [LANE_W-1:0] mix_q_neg;
 
   sacq_fine_carrier #(
       .ROWS     (FINE_ROWS),
+      .PARALLEL (FINE_PARALLEL),
       .PHASE_W  (NCO_W),
       .DOPPLER_W(DOPPLER_W),
       .MIX_W    (MIX_W)
@@ -296,45 +307,70 @@ module sacq_fine (
       .load   (load_reg),
       .if_step(if_step_reg),
       .doppler(doppler_reg),
-      .advance(mix_valid_reg),
-      .sample (mix_sample_reg),
+      .advance(mix_take),
+      .group  (mix_group_reg),
       .i_pos  (mix_i_pos),
       .i_neg  (mix_i_neg),
       .q_pos  (mix_q_pos),
       .q_neg  (mix_q_neg)
   );
 
-  // correlate stage, with the delay line as it stood after the sample's
-  // step, then the dump a cycle after a millisecond's last sample
-  reg correlate_valid_reg;
-  reg correlate_ms_last_reg;
-  reg correlate_ms_first_reg;
-  reg correlate_ms_final_reg;
-  reg [FINE_TAPS-1:0] correlate_line_reg;
+  // correlate stage, with the delay line as it stood after the group's step
+  reg                 correlate_valid_reg;
+  reg                 correlate_group_first_reg;
+  reg                 correlate_ms_last_reg;
+  reg                 correlate_ms_first_reg;
+  reg                 correlate_ms_final_reg;
+  reg [FINE_LINE-1:0] correlate_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      correlate_valid_reg <= 1'b0;
+    end else begin
+      correlate_valid_reg <= mix_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mix_take) begin
+      correlate_group_first_reg <= mix_group_first_reg;
+      correlate_ms_last_reg     <= mix_ms_last_reg;
+      correlate_ms_first_reg    <= mix_ms_first_reg;
+      correlate_ms_final_reg    <= mix_ms_final_reg;
+      correlate_line_reg        <= line;
+    end
+  end
+
+  // accumulate stage, then the dump a cycle after a millisecond's last group
+  reg accumulate_valid_reg;
+  reg accumulate_first_reg;
+  reg accumulate_ms_last_reg;
+  reg accumulate_ms_first_reg;
+  reg accumulate_ms_final_reg;
   reg dump_reg;
   reg dump_first_reg;
   reg dump_final_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      correlate_valid_reg <= 1'b0;
-      dump_reg            <= 1'b0;
+      accumulate_valid_reg <= 1'b0;
+      dump_reg             <= 1'b0;
     end else begin
-      correlate_valid_reg <= mix_valid_reg;
-      dump_reg            <= correlate_valid_reg & correlate_ms_last_reg;
+      accumulate_valid_reg <= correlate_valid_reg;
+      dump_reg             <= accumulate_valid_reg & accumulate_ms_last_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (mix_valid_reg) begin
-      correlate_ms_last_reg  <= mix_ms_last_reg;
-      correlate_ms_first_reg <= mix_ms_first_reg;
-      correlate_ms_final_reg <= mix_ms_final_reg;
-      correlate_line_reg     <= line;
+    if (correlate_valid_reg) begin
+      accumulate_first_reg    <= correlate_group_first_reg;
+      accumulate_ms_last_reg  <= correlate_ms_last_reg;
+      accumulate_ms_first_reg <= correlate_ms_first_reg;
+      accumulate_ms_final_reg <= correlate_ms_final_reg;
     end
-    if (correlate_valid_reg && correlate_ms_last_reg) begin
-      dump_first_reg <= correlate_ms_first_reg;
-      dump_final_reg <= correlate_ms_final_reg;
+    if (accumulate_valid_reg && accumulate_ms_last_reg) begin
+      dump_first_reg <= accumulate_ms_first_reg;
+      dump_final_reg <= accumulate_ms_final_reg;
     end
   end
 
@@ -343,23 +379,25 @@ module sacq_fine (
   reg                   drain_valid_reg;
 
   sacq_fine_cells #(
-      .TAPS (FINE_TAPS),
-      .ROWS (FINE_ROWS),
-      .ACC_W(FINE_ACC_W),
-      .MIX_W(MIX_W)
+      .TAPS    (FINE_TAPS),
+      .ROWS    (FINE_ROWS),
+      .PARALLEL(FINE_PARALLEL),
+      .ACC_W   (FINE_ACC_W),
+      .MIX_W   (MIX_W)
   ) u_cells (
-      .clk   (clk),
-      .clear (load_reg),
-      .valid (correlate_valid_reg),
-      .line  (correlate_line_reg),
-      .i_pos (mix_i_pos),
-      .i_neg (mix_i_neg),
-      .q_pos (mix_q_pos),
-      .q_neg (mix_q_neg),
-      .dump  (dump_reg),
-      .shift (drain_valid_reg),
-      .head_i(head_i),
-      .head_q(head_q)
+      .clk       (clk),
+      .valid     (correlate_valid_reg),
+      .line      (correlate_line_reg),
+      .i_pos     (mix_i_pos),
+      .i_neg     (mix_i_neg),
+      .q_pos     (mix_q_pos),
+      .q_neg     (mix_q_neg),
+      .accumulate(accumulate_valid_reg),
+      .restart   (accumulate_first_reg),
+      .dump      (dump_reg),
+      .shift     (drain_valid_reg),
+      .head_i    (head_i),
+      .head_q    (head_q)
   );
 
   // shadow drain, one cell per cycle in row then tap order
@@ -423,13 +461,27 @@ module sacq_fine (
       .m_tap  (max_tap)
   );
 
-  // result
+  // result, one per command; the sequencer takes it before the next
+  // command's result arrives
+  reg                  result_valid_reg;
   reg [FINE_SUM_W-1:0] result_peak_reg;
   reg [FINE_ROW_W-1:0] result_row_reg;
   reg [FINE_TAP_W-1:0] result_tap_reg;
 
+  wire                 result_load = max_valid & ~flush;
+
   always @(posedge clk) begin
-    if (max_valid && state_reg == STATE_FINISH) begin
+    if (!rst_n || flush) begin
+      result_valid_reg <= 1'b0;
+    end else if (max_valid) begin
+      result_valid_reg <= 1'b1;
+    end else if (m_res_ready) begin
+      result_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (result_load) begin
       result_peak_reg <= max_peak;
       result_row_reg  <= max_row;
       result_tap_reg  <= max_tap;
@@ -437,12 +489,11 @@ module sacq_fine (
   end
 
   assign s_cmd_ready = (state_reg == STATE_IDLE) & ~flush & ~fetch_busy;
-  assign m_res_valid = (state_reg == STATE_RESULT);
+  assign m_res_valid = result_valid_reg;
   assign m_res_peak = result_peak_reg;
   assign m_res_row = result_row_reg;
   assign m_res_tap = result_tap_reg;
-  assign m_code_slot = slot_reg;
-  assign busy        = (state_reg != STATE_IDLE) | fetch_busy | load_reg | mix_valid_reg | correlate_valid_reg |
-      dump_reg | drain_valid_reg | max_busy;
+  assign busy        = (state_reg != STATE_IDLE) | fetch_busy | mix_valid_reg | correlate_valid_reg |
+      accumulate_valid_reg | dump_reg | drain_valid_reg | max_busy | result_valid_reg;
 
 endmodule

@@ -1,58 +1,62 @@
 module sacq_fine_cells #(
-    parameter TAPS  = 35,
-    parameter ROWS  = 3,
+    parameter TAPS = 35,
+    parameter ROWS = 3,
+    parameter PARALLEL = 4,
     parameter ACC_W = 18,
     parameter MIX_W = 4
 ) (
-    input  wire                  clk,
-    input  wire                  clear,
-    input  wire                  valid,
-    input  wire [      TAPS-1:0] line,
-    input  wire [ROWS*MIX_W-1:0] i_pos,
-    input  wire [ROWS*MIX_W-1:0] i_neg,
-    input  wire [ROWS*MIX_W-1:0] q_pos,
-    input  wire [ROWS*MIX_W-1:0] q_neg,
-    input  wire                  dump,
-    input  wire                  shift,
-    output wire [     ACC_W-1:0] head_i,
-    output wire [     ACC_W-1:0] head_q
+    input  wire                           clk,
+    input  wire                           valid,
+    input  wire [      TAPS+PARALLEL-2:0] line,
+    input  wire [ROWS*PARALLEL*MIX_W-1:0] i_pos,
+    input  wire [ROWS*PARALLEL*MIX_W-1:0] i_neg,
+    input  wire [ROWS*PARALLEL*MIX_W-1:0] q_pos,
+    input  wire [ROWS*PARALLEL*MIX_W-1:0] q_neg,
+    input  wire                           accumulate,
+    input  wire                           restart,
+    input  wire                           dump,
+    input  wire                           shift,
+    output wire [              ACC_W-1:0] head_i,
+    output wire [              ACC_W-1:0] head_q
 );
 
   localparam CELLS = ROWS * TAPS;
+  localparam GROUP_SUM_W = MIX_W + $clog2(PARALLEL);
 
-  // Cell k = row x TAPS + tap. A dump copies every accumulator into the
-  // shadow chain and restarts it, and the chain then shifts out one cell
-  // per cycle while the accumulators run on.
+  // Cell k = row x TAPS + tap. A group's four products are added first and
+  // the sum enters the accumulator a cycle later. A dump copies every
+  // accumulator into the shadow chain, which then shifts out one cell per
+  // cycle while the accumulators run on from the next millisecond's first
+  // group.
   wire [CELLS*ACC_W-1:0] acc_i;
   wire [CELLS*ACC_W-1:0] acc_q;
-  wire                   restart = clear | dump;
 
   genvar row;
   genvar tap;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      wire [MIX_W-1:0] row_i_pos = i_pos[row*MIX_W+:MIX_W];
-      wire [MIX_W-1:0] row_i_neg = i_neg[row*MIX_W+:MIX_W];
-      wire [MIX_W-1:0] row_q_pos = q_pos[row*MIX_W+:MIX_W];
-      wire [MIX_W-1:0] row_q_neg = q_neg[row*MIX_W+:MIX_W];
-
       for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-        reg  [ACC_W-1:0] acc_i_reg;
-        reg  [ACC_W-1:0] acc_q_reg;
+        reg  [GROUP_SUM_W-1:0] group_i_reg;
+        reg  [GROUP_SUM_W-1:0] group_q_reg;
+        reg  [      ACC_W-1:0] acc_i_reg;
+        reg  [      ACC_W-1:0] acc_q_reg;
+        wire [      ACC_W-1:0] base_i = restart ? {ACC_W{1'b0}} : acc_i_reg;
+        wire [      ACC_W-1:0] base_q = restart ? {ACC_W{1'b0}} : acc_q_reg;
 
-        // chip bit 1 is the value -1
-        wire [MIX_W-1:0] term_i = line[tap] ? row_i_neg : row_i_pos;
-        wire [MIX_W-1:0] term_q = line[tap] ? row_q_neg : row_q_pos;
-        wire [ACC_W-1:0] base_i = restart ? {ACC_W{1'b0}} : acc_i_reg;
-        wire [ACC_W-1:0] base_q = restart ? {ACC_W{1'b0}} : acc_q_reg;
-
+        // sample k of the group meets line bit PARALLEL - 1 - k + tap
         always @(posedge clk) begin
           if (valid) begin
-            acc_i_reg <= base_i + {{(ACC_W - MIX_W) {term_i[MIX_W-1]}}, term_i};
-            acc_q_reg <= base_q + {{(ACC_W - MIX_W) {term_q[MIX_W-1]}}, term_q};
-          end else if (restart) begin
-            acc_i_reg <= {ACC_W{1'b0}};
-            acc_q_reg <= {ACC_W{1'b0}};
+            group_i_reg <= group_sum(line[tap+:PARALLEL], i_pos[row*PARALLEL*MIX_W+:PARALLEL*MIX_W],
+                                     i_neg[row*PARALLEL*MIX_W+:PARALLEL*MIX_W]);
+            group_q_reg <= group_sum(line[tap+:PARALLEL], q_pos[row*PARALLEL*MIX_W+:PARALLEL*MIX_W],
+                                     q_neg[row*PARALLEL*MIX_W+:PARALLEL*MIX_W]);
+          end
+        end
+
+        always @(posedge clk) begin
+          if (accumulate) begin
+            acc_i_reg <= base_i + {{(ACC_W - GROUP_SUM_W) {group_i_reg[GROUP_SUM_W-1]}}, group_i_reg};
+            acc_q_reg <= base_q + {{(ACC_W - GROUP_SUM_W) {group_q_reg[GROUP_SUM_W-1]}}, group_q_reg};
           end
         end
 
@@ -61,6 +65,23 @@ module sacq_fine_cells #(
       end
     end
   endgenerate
+
+  // chip bit 1 is the value -1; chips holds the group's PARALLEL line bits,
+  // sample PARALLEL - 1 at bit 0
+  function [GROUP_SUM_W-1:0] group_sum;
+    input [PARALLEL-1:0] chips;
+    input [PARALLEL*MIX_W-1:0] positive;
+    input [PARALLEL*MIX_W-1:0] negative;
+    integer k;
+    reg [MIX_W-1:0] term;
+    begin
+      group_sum = {GROUP_SUM_W{1'b0}};
+      for (k = 0; k < PARALLEL; k = k + 1) begin
+        term = chips[PARALLEL-1-k] ? negative[k*MIX_W+:MIX_W] : positive[k*MIX_W+:MIX_W];
+        group_sum = group_sum + {{(GROUP_SUM_W - MIX_W) {term[MIX_W-1]}}, term};
+      end
+    end
+  endfunction
 
   // shadow chain, cell 0 at the head
   reg [CELLS*ACC_W-1:0] shadow_i_reg;

@@ -40,6 +40,8 @@ module sacq_fine_checker (
     i_pos,
     q_pos,
     dump,
+    drain_valid,
+    max_valid,
     acc_i,
     acc_q,
     sum_valid,
@@ -62,8 +64,10 @@ module sacq_fine_checker (
   localparam CHIP_W = CODE_PHASE_W - CODE_PHASE_FRAC_W;
   localparam BIT_W = CHIP_W - WORD_INDEX_W;
   localparam MIX_W = 4;
+  localparam LANE_W = FINE_ROWS * FINE_PARALLEL * MIX_W;
   localparam CELLS = FINE_ROWS * FINE_TAPS;
-  localparam integer PREROLL = FINE_TAPS - 1;
+  localparam integer PREROLL_CHIPS = FINE_PREROLL * FINE_PARALLEL;
+  localparam longint GROUP_SAMPLES = longint'(FINE_PARALLEL);
   localparam integer TOTAL_WHOLE_W = 12;
   localparam integer SNAP_RETURN = BANK_READ_LATENCY + 1;
   localparam integer FLUSH_CYCLES = 16;
@@ -107,10 +111,12 @@ module sacq_fine_checker (
   input wire total_valid;
   input wire [TOTAL_WHOLE_W-1:0] total_whole;
   input wire correlate_valid;
-  input wire [FINE_TAPS-1:0] line;
-  input wire [FINE_ROWS*MIX_W-1:0] i_pos;
-  input wire [FINE_ROWS*MIX_W-1:0] q_pos;
+  input wire [FINE_LINE-1:0] line;
+  input wire [LANE_W-1:0] i_pos;
+  input wire [LANE_W-1:0] q_pos;
   input wire dump;
+  input wire drain_valid;
+  input wire max_valid;
   input wire [CELLS*FINE_ACC_W-1:0] acc_i;
   input wire [CELLS*FINE_ACC_W-1:0] acc_q;
   input wire sum_valid;
@@ -164,6 +170,32 @@ module sacq_fine_checker (
       {m_code_slot, m_code_word}
   ))
   else $error("fine code request dropped or changed while waiting");
+
+  // operands hold while their port or stage has nothing valid
+  a_snap_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !m_snap_valid |-> {m_snap_bank, m_snap_addr} === $past({m_snap_bank, m_snap_addr}))
+  else $error("fine snapshot address moved with no request valid");
+
+  a_code_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !m_code_valid |-> {m_code_slot, m_code_word} === $past({m_code_slot, m_code_word}))
+  else $error("fine code address moved with no request valid");
+
+  a_res_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !m_res_valid |-> {m_res_peak, m_res_tap, m_res_row} === $past({m_res_peak, m_res_tap, m_res_row}))
+  else $error("fine result data moved with no result valid");
+
+  a_cells_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !correlate_valid |-> {line, i_pos, q_pos} === $past({line, i_pos, q_pos}))
+  else $error("fine cell operands moved with no group valid");
+
+  // the sequencer takes a result before the next command reaches its own
+  a_res_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) max_valid |-> !m_res_valid || m_res_ready)
+  else $error("fine result of a command overwritten before it was taken");
 
   a_snap_return :
   assert property (@(posedge clk) disable iff (!rst_n) s_snap_rvalid |-> $past(
@@ -222,7 +254,8 @@ module sacq_fine_checker (
   longint step_phase;
 
   always_comb begin
-    step_phase = phase_at(model_steps - longint'(PREROLL) - model_start, model_rate);
+    step_phase = phase_at(GROUP_SAMPLES * model_steps - longint'(PREROLL_CHIPS) - model_start,
+                          model_rate);
   end
 
   a_rate :
@@ -274,37 +307,39 @@ module sacq_fine_checker (
 
   // The window is centered: at sample n, tap 17 carries the chip of
   // n - s0 - 17, that is of the commanded coarse cell s0 + 17. Taps 0 and
-  // 34 pin the ends of the delay line.
+  // 34 pin the ends of the delay line. Sample k of a group meets tap j at
+  // line bit FINE_PARALLEL - 1 - k + j.
   longint sample_index;
 
   always @(posedge clk) begin
     if (load) begin
       sample_index <= 0;
     end else if (correlate_valid) begin
-      sample_index <= sample_index + 1;
+      sample_index <= sample_index + GROUP_SAMPLES;
     end
   end
 
-  // chips of taps 0, 17 and 34 at the current sample
+  function automatic logic tap_ok(int sample, int tap);
+    logic [CHIP_W-1:0] chip_index;
+    chip_index = CHIP_W'(phase_at(sample_index + longint'(sample) - model_start - longint'(tap), model_rate) >>
+                         CODE_PHASE_FRAC_W);
+    return word_known[chip_index[CHIP_W-1:BIT_W]] &&
+        line[FINE_PARALLEL-1-sample+tap] == word_seen[chip_index[CHIP_W-1:BIT_W]][chip_index[BIT_W-1:0]];
+  endfunction
+
   logic tap_first_ok;
   logic tap_center_ok;
   logic tap_last_ok;
 
   always_comb begin
-    logic [CHIP_W-1:0] first_chip;
-    logic [CHIP_W-1:0] center_chip;
-    logic [CHIP_W-1:0] last_chip;
-    first_chip = CHIP_W'(phase_at(sample_index - model_start, model_rate) >> CODE_PHASE_FRAC_W);
-    center_chip = CHIP_W'(phase_at(sample_index - model_start - longint'(FINE_HALF_WINDOW),
-                                   model_rate) >> CODE_PHASE_FRAC_W);
-    last_chip = CHIP_W'(phase_at(sample_index - model_start - longint'(FINE_TAPS) + 1,
-                                 model_rate) >> CODE_PHASE_FRAC_W);
-    tap_first_ok = word_known[first_chip[CHIP_W-1:BIT_W]] &&
-        line[0] == word_seen[first_chip[CHIP_W-1:BIT_W]][first_chip[BIT_W-1:0]];
-    tap_center_ok = word_known[center_chip[CHIP_W-1:BIT_W]] &&
-        line[FINE_HALF_WINDOW] == word_seen[center_chip[CHIP_W-1:BIT_W]][center_chip[BIT_W-1:0]];
-    tap_last_ok = word_known[last_chip[CHIP_W-1:BIT_W]] &&
-        line[FINE_TAPS-1] == word_seen[last_chip[CHIP_W-1:BIT_W]][last_chip[BIT_W-1:0]];
+    tap_first_ok  = 1'b1;
+    tap_center_ok = 1'b1;
+    tap_last_ok   = 1'b1;
+    for (int sample = 0; sample < FINE_PARALLEL; sample++) begin
+      tap_first_ok  = tap_first_ok && tap_ok(sample, 0);
+      tap_center_ok = tap_center_ok && tap_ok(sample, FINE_HALF_WINDOW);
+      tap_last_ok   = tap_last_ok && tap_ok(sample, FINE_TAPS - 1);
+    end
   end
 
   a_window_centered :
@@ -312,43 +347,68 @@ module sacq_fine_checker (
       model_job && correlate_valid |-> tap_center_ok)
   else
     $error(
-        "fine tap 17 at sample %0d is not the chip of the coarse cell %0d",
+        "fine tap 17 at samples %0d to %0d is not the chip of the coarse cell %0d",
         sample_index,
+        sample_index + GROUP_SAMPLES - 1,
         model_start + longint'(FINE_HALF_WINDOW)
     );
 
   a_window_first_tap :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       model_job && correlate_valid |-> tap_first_ok)
-  else $error("fine tap 0 at sample %0d has the wrong chip", sample_index);
+  else $error("fine tap 0 at samples %0d to %0d has the wrong chip", sample_index, sample_index + GROUP_SAMPLES - 1);
 
   a_window_last_tap :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       model_job && correlate_valid |-> tap_last_ok)
-  else $error("fine tap 34 at sample %0d has the wrong chip", sample_index);
+  else $error("fine tap 34 at samples %0d to %0d has the wrong chip", sample_index, sample_index + GROUP_SAMPLES - 1);
 
-  // accumulators, modelled without wrap and compared at every dump
-  longint model_i[CELLS];
-  longint model_q[CELLS];
+  // Accumulators, modelled without wrap a cycle behind the correlate stage
+  // as the cells add, and compared at every dump. Milliseconds are counted
+  // here from the groups alone and run on across chained commands.
+  logic                 model_valid;
+  logic [FINE_LINE-1:0] model_line;
+  logic [   LANE_W-1:0] model_i_mix;
+  logic [   LANE_W-1:0] model_q_mix;
+  int                   group_count;
+  longint               model_i     [CELLS];
+  longint               model_q     [CELLS];
+
+  always @(posedge clk) begin
+    model_valid <= rst_n && !flush && correlate_valid;
+    model_line  <= line;
+    model_i_mix <= i_pos;
+    model_q_mix <= q_pos;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      group_count <= 0;
+    end else if (model_valid) begin
+      group_count <= (group_count == FINE_GROUPS_PER_MS - 1) ? 0 : group_count + 1;
+    end
+  end
 
   always @(posedge clk) begin
     for (int cell_index = 0; cell_index < CELLS; cell_index++) begin
-      longint base_i;
-      longint base_q;
+      longint sum_i;
+      longint sum_q;
       longint chip_sign;
       int row;
-      logic [FINE_TAP_W-1:0] tap;
+      int tap;
       row = cell_index / FINE_TAPS;
-      tap = FINE_TAP_W'(cell_index % FINE_TAPS);
-      base_i = (load || dump) ? 0 : model_i[cell_index];
-      base_q = (load || dump) ? 0 : model_q[cell_index];
-      chip_sign = line[tap] ? -1 : 1;
-      if (correlate_valid) begin
-        base_i += chip_sign * longint'($signed(i_pos[row*MIX_W+:MIX_W]));
-        base_q += chip_sign * longint'($signed(q_pos[row*MIX_W+:MIX_W]));
+      tap = cell_index % FINE_TAPS;
+      sum_i = group_count == 0 ? 0 : model_i[cell_index];
+      sum_q = group_count == 0 ? 0 : model_q[cell_index];
+      for (int sample = 0; sample < FINE_PARALLEL; sample++) begin
+        chip_sign = model_line[FINE_PARALLEL-1-sample+tap] ? -1 : 1;
+        sum_i += chip_sign * longint'($signed(model_i_mix[(row*FINE_PARALLEL+sample)*MIX_W+:MIX_W]));
+        sum_q += chip_sign * longint'($signed(model_q_mix[(row*FINE_PARALLEL+sample)*MIX_W+:MIX_W]));
       end
-      model_i[cell_index] <= base_i;
-      model_q[cell_index] <= base_q;
+      if (model_valid) begin
+        model_i[cell_index] <= sum_i;
+        model_q[cell_index] <= sum_q;
+      end
     end
   end
 
@@ -376,8 +436,23 @@ module sacq_fine_checker (
   end
 
   a_accumulators_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) model_job && dump |-> accumulators_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) dump |-> accumulators_ok)
   else $error("fine accumulator wrapped or differs from its sum at a dump");
+
+  // dumps, each right after a millisecond's last group and clear of the
+  // drain before it
+  a_dump_after_ms :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_valid && group_count == FINE_GROUPS_PER_MS - 1 |=> dump)
+  else $error("fine millisecond ended without a dump");
+
+  a_dump_on_ms :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) dump |-> group_count == 0)
+  else $error("fine dump after %0d groups of a millisecond", group_count);
+
+  a_dump_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) dump |-> !drain_valid)
+  else $error("fine dump while the shadow chain still drains");
 
   // sums
   a_sum_no_wrap :
@@ -434,6 +509,8 @@ bind sacq_fine sacq_fine_checker u_fine_checker (
     .i_pos           (mix_i_pos),
     .q_pos           (mix_q_pos),
     .dump            (dump_reg),
+    .drain_valid     (drain_valid_reg),
+    .max_valid       (max_valid),
     .acc_i           (u_cells.acc_i),
     .acc_q           (u_cells.acc_q),
     .sum_valid       (u_max.energy_valid_reg),
