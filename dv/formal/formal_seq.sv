@@ -16,6 +16,7 @@ module formal_seq (
     cfg_prod_shift,
     cfg_power_shift,
     cfg_fine_threshold,
+    cfg_candidates,
     cap_filled,
     cap_running,
     abort_req,
@@ -80,6 +81,7 @@ module formal_seq (
   input wire [SHIFT_W-1:0] cfg_prod_shift;
   input wire [SHIFT_W-1:0] cfg_power_shift;
   input wire [THRESHOLD_W-1:0] cfg_fine_threshold;
+  input wire [CANDIDATE_W-1:0] cfg_candidates;
   input wire [BANKS-1:0] cap_filled;
   input wire cap_running;
   input wire abort_req;
@@ -172,6 +174,11 @@ module formal_seq (
     end
   end
 
+  // the registers refuse a candidate count outside 1 to FINE_CANDIDATES
+  always @(*) begin
+    assume (cfg_candidates != 0 && cfg_candidates <= FINE_CANDIDATES);
+  end
+
   // the job queue holds its head until it is taken
   localparam integer JOB_W = SEQ_W + PRN_W + SLOT_W + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
 
@@ -214,6 +221,7 @@ module formal_seq (
       .cfg_prod_shift     (cfg_prod_shift),
       .cfg_power_shift    (cfg_power_shift),
       .cfg_fine_threshold (cfg_fine_threshold),
+      .cfg_candidates     (cfg_candidates),
       .cap_filled         (cap_filled),
       .cap_running        (cap_running),
       .abort_req          (abort_req),
