@@ -243,7 +243,7 @@ task test_noise();
   $display("tb: measure noise on %s: NOISE %0d, model %0d", build,
            tb_measure_pkg::commits[0].word[3], e3);
   if (mean > 0.0 && noise > 0)
-    $display("tb: measure noise on %s: model mean of the 105 fine sums %.1f, fine noise to NOISE %.2f dB (information)",
+    $display("tb: measure noise on %s: model mean of the fine sums of every candidate %.1f, fine noise to NOISE %.2f dB (information)",
              build, mean, 10.0 * $log10(mean / real'(noise)));
 endtask
 

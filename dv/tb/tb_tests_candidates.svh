@@ -168,7 +168,7 @@ task test_trial();
   real distance;
   real code_error;
   real doppler_error;
-  bit detected;
+  string verdict;
   if (!$value$plusargs("trial=%d", index)) begin
     fail("the trial test needs +trial=N");
     return;
@@ -206,10 +206,10 @@ task test_trial();
                      1e-9);
   doppler_error = real'($signed(w[1][31:16])) * 250.0 - doppler;
   if (doppler_error < 0.0) doppler_error = -doppler_error;
-  detected = record_kind(w[0]) == int'(KIND_HIT) && code_error <= 3.0 && doppler_error <= 250.0;
+  verdict = record_kind(w[0]) == int'(KIND_HIT) && code_error <= 3.0 && doppler_error <= 250.0 ? "detected" : "missed";
   $display("tb: trial %0d prn %0d delay %.2f doppler %.1f: record %08h %08h %08h %08h, kind %0d rank %0d, code phase off %0d, doppler off %0.0f Hz, %s",
            index, prn, delay, doppler, w[0], w[1], w[2], w[3], record_kind(w[0]), w[0][19:18], int'(code_error),
-           doppler_error, detected ? "detected" : "missed");
+           doppler_error, verdict);
 endtask
 
 task run_candidates_test(input string name);
