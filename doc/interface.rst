@@ -328,7 +328,7 @@ After a reset ``STATUS`` reads 0 until the capture becomes idle, and then 0x2. R
 APB access
 ~~~~~~~~~~
 
-Every access has at least one wait state. A register access completes with ``PREADY`` high in the second cycle of its access phase. A code RAM access completes within 32 cycles of its access phase while the RAM is awake, and within 32 cycles after the RAM's wake-up when it was asleep. ``PSLVERR`` is asserted, in the completing cycle, for:
+Every access has at least one wait state. A register access completes with ``PREADY`` high in the second cycle of its access phase, and it takes effect at the end of the first cycle of its access phase (the write, a W1C, a push or a pop, and the ``PSLVERR`` decision). The same-cycle rules of this document refer to that cycle. A code RAM access completes within 32 cycles of its access phase while the RAM is awake, and within 32 cycles after the RAM's wake-up when it was asleep. ``PSLVERR`` is asserted, in the completing cycle, for:
 
 - an address from 0x000 to 0x1FFC not listed above, and a code RAM slot at or above ``CODE_SLOTS`` (reads return 0, writes are ignored),
 - a write with ``PSTRB`` other than 0xF (ignored),
