@@ -402,6 +402,9 @@ module tb_fine;
     result_percent = result;
     stall_rate = rate;
     stall_longest = longest;
+    snap_stall = 0;
+    code_stall = 0;
+    result_stall = 0;
     free_policy = snap == 100 && code == 100 && result == 100 && rate == 0;
   endtask
 
