@@ -287,9 +287,6 @@ module sacq_fine (
     end
   end
 
-  // a flush keeps the cell operands as they are
-  wire              mix_take = mix_valid_reg & ~flush;
-
   wire [LANE_W-1:0] mix_i_pos;
   wire [LANE_W-1:0] mix_i_neg;
   wire [LANE_W-1:0] mix_q_pos;
@@ -304,10 +301,11 @@ module sacq_fine (
   ) u_carrier (
       .clk    (clk),
       .rst_n  (rst_n),
+      .flush  (flush),
       .load   (load_reg),
       .if_step(if_step_reg),
       .doppler(doppler_reg),
-      .advance(mix_take),
+      .advance(mix_valid_reg),
       .group  (mix_group_reg),
       .i_pos  (mix_i_pos),
       .i_neg  (mix_i_neg),
@@ -315,7 +313,10 @@ module sacq_fine (
       .q_neg  (mix_q_neg)
   );
 
-  // correlate stage, with the delay line as it stood after the group's step
+  // correlate stage, with the delay line as it stood after the group's step;
+  // a flush keeps the cell operands as they are
+  wire                mix_take = mix_valid_reg & ~flush;
+
   reg                 correlate_valid_reg;
   reg                 correlate_group_first_reg;
   reg                 correlate_ms_last_reg;

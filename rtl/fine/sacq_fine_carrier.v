@@ -7,6 +7,7 @@ module sacq_fine_carrier #(
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
+    input  wire                           flush,
     input  wire                           load,
     input  wire [            PHASE_W-1:0] if_step,
     input  wire [          DOPPLER_W-1:0] doppler,
@@ -111,8 +112,9 @@ module sacq_fine_carrier #(
           assign phase = phase_reg + multiples[(k-1)*PHASE_W+:PHASE_W];
         end
 
+        // a flush keeps the cell operands as they are
         always @(posedge clk) begin
-          if (advance) begin
+          if (advance && !flush) begin
             i_reg <= mix(sample, cos_entry(q), 1'b0);
             q_reg <= mix(sample, sin_entry(q), 1'b1);
           end

@@ -130,8 +130,9 @@ module sacq_fine_checker (
   input wire [2:0] code_outstanding;
 
   // command
+  // a flush may withdraw a waiting command in its first cycle
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
       s_cmd_valid && !s_cmd_ready |=> s_cmd_valid &&
       $stable(
       {s_cmd_slot, s_cmd_m, s_cmd_start, s_cmd_doppler, s_cmd_if_step}
@@ -514,7 +515,7 @@ bind sacq_fine sacq_fine_checker u_fine_checker (
     .acc_i           (u_cells.acc_i),
     .acc_q           (u_cells.acc_q),
     .sum_valid       (u_max.energy_valid_reg),
-    .sum_base        (u_max.sum_base),
+    .sum_base        (u_max.energy_first_reg ? '0 : u_max.ring_head),
     .energy          (u_max.energy_reg),
     .snap_push       (u_samples.s_snap_rvalid & u_samples.active),
     .snap_fifo_ready (u_samples.fifo_ready),

@@ -125,8 +125,10 @@ module sacq_fine_max #(
   // sum ring, the head cell comes back at the tail
   reg  [CELLS*SUM_W-1:0] ring_reg;
   wire [      SUM_W-1:0] ring_head = ring_reg[SUM_W-1:0];
-  wire [      SUM_W-1:0] sum_base = energy_first_reg ? {SUM_W{1'b0}} : ring_head;
-  wire [      SUM_W-1:0] sum_next = sum_base + {{(SUM_W - POWER_W) {1'b0}}, energy_reg};
+  wire [      SUM_W-1:0] energy_wide = {{(SUM_W - POWER_W) {1'b0}}, energy_reg};
+  wire [      SUM_W-1:0] sum_added = ring_head + energy_wide;
+  // the first pass selects behind the adder, off its carry path
+  wire [      SUM_W-1:0] sum_next = energy_first_reg ? energy_wide : sum_added;
 
   always @(posedge clk) begin
     if (energy_valid_reg) begin
