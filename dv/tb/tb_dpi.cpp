@@ -34,6 +34,7 @@ constexpr int kSamplesPerMs = sacq_model::kSamplesPerMs;
 constexpr int kWordsPerBank = 256;
 constexpr int kMaxSlots = 64;
 constexpr int kTail = 4096;
+constexpr double kTrialCn0 = 40.0;
 
 // step kinds, as the testbench package numbers them
 enum StepKind {
@@ -97,6 +98,7 @@ struct Trial {
   sacq::SignalTruth truth;
 };
 Trial trial;
+
 std::vector<sacq::RamWord> captured;
 int capture_count = 0;
 std::map<int, std::shared_ptr<Snapshot>> snapshots;
@@ -578,7 +580,7 @@ int tb_trial_select(int index, long long base, int m) {
   sacq::SignalSpec spec;
   spec.code = sacq::gold_code(trial.prn);
   spec.prn = trial.prn;
-  spec.cn0 = static_cast<double>(option("trial_cn0", 40));
+  spec.cn0 = kTrialCn0;
   std::vector<sacq::SignalTruth> truth;
   trial.snapshot.samples = sacq::generate(config, {spec}, trial.seed, &truth);
   trial.snapshot.filled_banks = m;

@@ -297,6 +297,15 @@ package tb_pkg;
   int hits_checked = 0;
   int samples_checked = 0;
 
+  // fine bank: jobs in order, each with one command and one result per candidate; the candidates of
+  // a job are known once its snapshot is placed, so they are counted when its first command arrives
+  int fine_jobs[$];
+  int fine_rank = 0;
+  item_t fine_result_queue[$];
+  int fine_commands = 0;
+  int fine_results = 0;
+  int fine_checked = 0;
+
   function automatic void expect_job(int job, bit port_enable);
     for (int lane = 0; lane < sb_lanes; lane++) begin
       for (int f = 0; f < tb_job_frames(job, lane); f++) frame_queue[lane].push_back('{job, f});
@@ -357,15 +366,6 @@ package tb_pkg;
           "job %0d candidate %0d: fine result peak %0d row %0d tap %0d; model peak %0d row %0d tap %0d (t=%0t)",
           next.job, next.item, peak, row, tap, exp_peak, exp_row, exp_tap, now));
   endfunction
-
-  // fine bank: jobs in order, each with one command and one result per candidate; the candidates of
-  // a job are known once its snapshot is placed, so they are counted when its first command arrives
-  int fine_jobs[$];
-  int fine_rank = 0;
-  item_t fine_result_queue[$];
-  int fine_commands = 0;
-  int fine_results = 0;
-  int fine_checked = 0;
 
   // drop unit-level expectations after an abort or core reset
   function automatic void disarm();
