@@ -50,6 +50,7 @@ module sacq_regs #(
     output wire [ 4:0] cfg_prod_shift,
     output wire [ 4:0] cfg_power_shift,
     output wire [15:0] cfg_fine_threshold,
+    output wire [ 2:0] cfg_candidates,
 
     output wire        abort_req,
     input  wire        s_rec_valid,
@@ -93,7 +94,7 @@ module sacq_regs #(
 
   `include "sacq_defs.vh"
 
-  localparam integer VERSION = 1;
+  localparam integer VERSION = 2;
   localparam integer JOB_W = SEQ_W + PRN_W + 6 + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
   localparam integer RECORD_W = 4 * FIGURE_W;
   localparam integer JOB_LEVEL_W = $clog2(JOB_DEPTH + 1);
@@ -120,6 +121,8 @@ module sacq_regs #(
   localparam [6:0] SLOT_LIMIT = CODE_SLOTS[6:0];
   localparam [5:0] BANK_LIMIT = BANKS[5:0];
   localparam [4:0] ROW_LIMIT = MAX_ROWS[4:0];
+  localparam [CANDIDATE_W-1:0] CANDIDATE_LIMIT = FINE_CANDIDATES[CANDIDATE_W-1:0];
+  localparam [THRESHOLD_W-1:0] FINE_THRESHOLD_RESET = 16'h0628;
 
   localparam [1:0] APB_IDLE = 2'd0;
   localparam [1:0] APB_CODE = 2'd1;
@@ -159,6 +162,7 @@ module sacq_regs #(
   reg [SHIFT_W-1:0] prod_shift_reg;
   reg [SHIFT_W-1:0] power_shift_reg;
   reg [THRESHOLD_W-1:0] fine_threshold_reg;
+  reg [CANDIDATE_W-1:0] candidates_reg;
   reg [SAT_FLAG_W-1:0] sat_flags_reg;
   reg [ERROR_FLAG_W-1:0] error_flags_reg;
   reg [6:0] power_force_reg;
@@ -190,9 +194,13 @@ module sacq_regs #(
   wire write_ok = write_access && !code_space && strobe_ok;
   wire write_ctrl = write_ok && (reg_addr == REG_CTRL);
   wire write_capture_len = write_ok && (reg_addr == REG_CAPTURE_LEN);
+  wire write_candidates = write_ok && (reg_addr == REG_CANDIDATES);
   wire write_push = write_ok && (reg_addr == REG_JOB_PUSH);
   wire write_pop = write_ok && (reg_addr == REG_RESULT_POP);
   wire capture_len_ok = (s_apb_pwdata[4:0] != 5'd0) && ({1'b0, s_apb_pwdata[4:0]} <= BANK_LIMIT);
+  wire [CANDIDATE_W-1:0] candidates_field = s_apb_pwdata[CANDIDATE_W-1:0];
+  wire candidates_ok = (candidates_field != {CANDIDATE_W{1'b0}}) &&
+      (candidates_field <= CANDIDATE_LIMIT);
   wire read_result = read_access && !code_space && (reg_addr >= REG_RESULT_WORD0)
       && (reg_addr <= REG_RESULT_WORD3);
 
@@ -273,6 +281,7 @@ module sacq_regs #(
       REG_SAT_FLAGS: read_data[SAT_FLAG_W-1:0] = sat_flags_reg;
       REG_ERROR_FLAGS: read_data[ERROR_FLAG_W-1:0] = error_flags_reg;
       REG_POWER_FORCE: read_data = {12'd0, awake_force_reg, 9'd0, power_force_reg};
+      REG_CANDIDATES: read_data[CANDIDATE_W-1:0] = candidates_reg;
       REG_JOB_CODE: read_data = {16'd0, job_prn_reg, 2'b00, job_slot_reg};
       REG_JOB_SEARCH: read_data = {11'd0, job_m_reg, 3'd0, job_rows_reg, job_center_reg};
       REG_JOB_THRESHOLD: read_data[THRESHOLD_W-1:0] = job_threshold_reg;
@@ -291,7 +300,8 @@ module sacq_regs #(
   end
 
   wire reg_error = !read_known || (s_apb_pwrite && !strobe_ok)
-      || (write_capture_len && !capture_len_ok) || push_refused || pop_empty;
+      || (write_capture_len && !capture_len_ok) || (write_candidates && !candidates_ok)
+      || push_refused || pop_empty;
 
   // apb state machine
   always @(posedge clk) begin
@@ -362,7 +372,8 @@ module sacq_regs #(
       scale_inverse_reg  <= 11'h03F;
       prod_shift_reg     <= 5'd7;
       power_shift_reg    <= 5'd7;
-      fine_threshold_reg <= 16'h0613;
+      fine_threshold_reg <= FINE_THRESHOLD_RESET;
+      candidates_reg     <= CANDIDATE_LIMIT;
       power_force_reg    <= 7'd0;
       awake_force_reg    <= 4'd0;
       job_slot_reg       <= 6'd0;
@@ -398,6 +409,7 @@ module sacq_regs #(
             power_shift_reg <= s_apb_pwdata[12:8];
           end
           REG_FINE_THRESHOLD: fine_threshold_reg <= s_apb_pwdata[THRESHOLD_W-1:0];
+          REG_CANDIDATES:     if (candidates_ok) candidates_reg <= candidates_field;
           REG_POWER_FORCE: begin
             power_force_reg <= s_apb_pwdata[6:0];
             awake_force_reg <= s_apb_pwdata[19:16];
@@ -574,6 +586,7 @@ module sacq_regs #(
   assign cfg_prod_shift = prod_shift_reg;
   assign cfg_power_shift = power_shift_reg;
   assign cfg_fine_threshold = fine_threshold_reg;
+  assign cfg_candidates = candidates_reg;
 
   assign job_push = push_accept;
   assign job_push_m = job_m_reg;

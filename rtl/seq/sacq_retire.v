@@ -20,10 +20,11 @@ module sacq_retire (
     alloc_if_step,
     alloc_noise_exponent,
     alloc_fine_threshold,
+    alloc_candidates,
     coarse_done,
     coarse_entry,
     result_passed,
-    result_code_phase,
+    result_listed,
     result_start,
     result_doppler,
     result_peak,
@@ -58,6 +59,9 @@ module sacq_retire (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2;
+  localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
+  localparam integer LIST_START_W = FINE_CANDIDATES * CODE_PHASE_SAMPLE_W;
+  localparam integer LIST_DOPPLER_W = FINE_CANDIDATES * DOPPLER_W;
   localparam integer SLOT_W = 6;
   localparam integer EXPONENT_W = 8;
   localparam integer FINE_ROW_W = 2;
@@ -70,7 +74,7 @@ module sacq_retire (
   localparam integer HIT_SHIFT = 8;
   localparam integer HALF_W = NOISE_PRODUCT_W / 2;
   localparam integer SUM_SHIFT = 11;
-  localparam integer RESERVED_W = 6;
+  localparam integer RESERVED_W = 4;
   localparam integer PHASE_PAD_W = 2;
   localparam integer KIND_W = 2;
   localparam integer FLUSH_CYCLES = 16;
@@ -81,6 +85,8 @@ module sacq_retire (
   localparam [FINE_SUM_W-1:0] NOISE_MAX = {FINE_SUM_W{1'b1}};
   localparam [FIGURE_W-1:0] FIGURE_MAX = {FIGURE_W{1'b1}};
   localparam [CODE_PHASE_SAMPLE_W-1:0] PHASE_WRAP = SAMPLES_PER_MS[CODE_PHASE_SAMPLE_W-1:0];
+  localparam [FINE_TAP_W-1:0] CENTER_TAP = FINE_HALF_WINDOW[FINE_TAP_W-1:0];
+  localparam [FINE_ROW_W-1:0] CENTER_ROW = 2'd1;
   localparam integer FLUSH_LAST_COUNT = FLUSH_CYCLES - 1;
   localparam [FLUSH_COUNT_W-1:0] FLUSH_LAST = FLUSH_LAST_COUNT[FLUSH_COUNT_W-1:0];
 
@@ -126,14 +132,15 @@ module sacq_retire (
   input wire [NCO_W-1:0] alloc_if_step;
   input wire [EXPONENT_W-1:0] alloc_noise_exponent;
   input wire [THRESHOLD_W-1:0] alloc_fine_threshold;
+  input wire [CANDIDATE_W-1:0] alloc_candidates;
 
-  // coarse results
+  // coarse results and candidate lists
   input wire coarse_done;
   input wire coarse_entry;
   input wire [ENTRIES-1:0] result_passed;
-  input wire [ENTRIES*CODE_PHASE_SAMPLE_W-1:0] result_code_phase;
-  input wire [ENTRIES*CODE_PHASE_SAMPLE_W-1:0] result_start;
-  input wire [ENTRIES*DOPPLER_W-1:0] result_doppler;
+  input wire [ENTRIES*CANDIDATE_W-1:0] result_listed;
+  input wire [LIST_SLOTS*CODE_PHASE_SAMPLE_W-1:0] result_start;
+  input wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
   input wire [ENTRIES*ROW_W-1:0] result_peak;
   input wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
   input wire [ENTRIES-1:0] result_sat;
@@ -212,6 +219,7 @@ module sacq_retire (
   reg [NCO_W-1:0] if_step_reg[0:ENTRIES-1];
   reg [EXPONENT_W-1:0] noise_exponent_reg[0:ENTRIES-1];
   reg [THRESHOLD_W-1:0] fine_threshold_reg[0:ENTRIES-1];
+  reg [CANDIDATE_W-1:0] candidates_reg[0:ENTRIES-1];
   reg [STATE_W-1:0] state_reg;
 
   wire take = used_reg[head_reg] && (done_reg[head_reg] || stop) && (state_reg == STATE_IDLE);
@@ -246,6 +254,7 @@ module sacq_retire (
       if_step_reg[alloc_entry] <= alloc_if_step;
       noise_exponent_reg[alloc_entry] <= alloc_noise_exponent;
       fine_threshold_reg[alloc_entry] <= alloc_fine_threshold;
+      candidates_reg[alloc_entry] <= alloc_candidates;
     end
   end
 
@@ -259,9 +268,9 @@ module sacq_retire (
   reg [EXPONENT_W-1:0] job_noise_exponent_reg;
   reg [THRESHOLD_W-1:0] job_fine_threshold_reg;
   reg job_sat_reg;
-  reg [CODE_PHASE_SAMPLE_W-1:0] job_code_phase_reg;
-  reg [CODE_PHASE_SAMPLE_W-1:0] job_start_reg;
-  reg [DOPPLER_W-1:0] job_doppler_reg;
+  reg [CANDIDATE_W-1:0] job_candidates_reg;
+  reg [CODE_PHASE_SAMPLE_W-1:0] job_start_reg[0:FINE_CANDIDATES-1];
+  reg [DOPPLER_W-1:0] job_doppler_reg[0:FINE_CANDIDATES-1];
   reg [ROW_W-1:0] job_peak_reg;
   reg [ROW_SUM_W-1:0] job_sum_reg;
 
@@ -269,6 +278,11 @@ module sacq_retire (
   wire head_capture_error = capture_error_reg[head_reg];
   wire [OUTCOME_W-1:0] take_outcome = stop ? OUTCOME_ABORT : head_capture_error ? OUTCOME_CAPTURE_ERROR :
       head_passed ? OUTCOME_FINE : OUTCOME_COARSE;
+  wire [CANDIDATE_W-1:0] head_listed = result_listed[head_reg*CANDIDATE_W+:CANDIDATE_W];
+  wire [CANDIDATE_W-1:0] head_candidates = candidates_reg[head_reg];
+  wire [LIST_START_W-1:0] head_start = result_start[head_reg*LIST_START_W+:LIST_START_W];
+  wire [LIST_DOPPLER_W-1:0] head_doppler = result_doppler[head_reg*LIST_DOPPLER_W+:LIST_DOPPLER_W];
+  integer candidate;
 
   always @(posedge clk) begin
     if (take) begin
@@ -281,47 +295,77 @@ module sacq_retire (
       job_noise_exponent_reg <= noise_exponent_reg[head_reg];
       job_fine_threshold_reg <= fine_threshold_reg[head_reg];
       job_sat_reg <= result_sat[head_reg] && !head_capture_error;
-      job_code_phase_reg <= result_code_phase[head_reg*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W];
-      job_start_reg <= result_start[head_reg*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W];
-      job_doppler_reg <= result_doppler[head_reg*DOPPLER_W+:DOPPLER_W];
+      job_candidates_reg <= (head_listed < head_candidates) ? head_listed : head_candidates;
+      for (candidate = 0; candidate < FINE_CANDIDATES; candidate = candidate + 1) begin
+        job_start_reg[candidate] <= head_start[candidate*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W];
+        job_doppler_reg[candidate] <= head_doppler[candidate*DOPPLER_W+:DOPPLER_W];
+      end
       job_peak_reg <= result_peak[head_reg*ROW_W+:ROW_W];
-      job_sum_reg <= result_sum[head_reg*ROW_SUM_W+:ROW_SUM_W];
+      job_sum_reg  <= result_sum[head_reg*ROW_SUM_W+:ROW_SUM_W];
     end
   end
 
-  // fine command
+  // fine commands, one per candidate in rank order
   reg fine_cmd_valid_reg;
+  reg [CANDIDATE_W-1:0] command_rank_reg;
+  wire fine_cmd_accept = fine_cmd_valid_reg && m_fine_ready;
+  wire [CANDIDATE_W-1:0] command_rank_step = command_rank_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
       fine_cmd_valid_reg <= 1'b0;
     end else if (take) begin
       fine_cmd_valid_reg <= (take_outcome == OUTCOME_FINE);
-    end else if (m_fine_ready) begin
-      fine_cmd_valid_reg <= 1'b0;
+    end else if (fine_cmd_accept) begin
+      fine_cmd_valid_reg <= (command_rank_step != job_candidates_reg);
     end
   end
 
-  // fine result
-  reg fine_have_reg;
+  always @(posedge clk) begin
+    if (take) begin
+      command_rank_reg <= {CANDIDATE_W{1'b0}};
+    end else if (fine_cmd_accept) begin
+      command_rank_reg <= command_rank_step;
+    end
+  end
+
+  // fine results, the best kept; a later candidate wins only with a larger peak
+  // Before the first result the best cell is the coarse cell, tap 17 of row
+  // e = 0 in the rank 0 window, so a coarse record is formed the same way.
+  reg [CANDIDATE_W-1:0] result_rank_reg;
   reg [FINE_SUM_W-1:0] fine_peak_reg;
   reg [FINE_TAP_W-1:0] fine_tap_reg;
   reg [FINE_ROW_W-1:0] fine_row_reg;
-  wire fine_take = (state_reg == STATE_FINE) && !fine_cmd_valid_reg && !fine_have_reg && !stop;
+  reg [RANK_W-1:0] fine_rank_reg;
+  reg [CODE_PHASE_SAMPLE_W-1:0] fine_start_reg;
+  reg [DOPPLER_W-1:0] fine_center_reg;
+  wire fine_done = (result_rank_reg == job_candidates_reg);
+  wire fine_take = (state_reg == STATE_FINE) && !fine_done && !stop;
+  wire fine_result = fine_take && s_fine_valid;
+  wire fine_better = (result_rank_reg == {CANDIDATE_W{1'b0}}) || (s_fine_peak > fine_peak_reg);
 
   always @(posedge clk) begin
-    if (!rst_n || stop || take) begin
-      fine_have_reg <= 1'b0;
-    end else if (fine_take && s_fine_valid) begin
-      fine_have_reg <= 1'b1;
+    if (take) begin
+      result_rank_reg <= {CANDIDATE_W{1'b0}};
+    end else if (fine_result) begin
+      result_rank_reg <= result_rank_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (fine_take && s_fine_valid) begin
-      fine_peak_reg <= s_fine_peak;
-      fine_tap_reg  <= s_fine_tap;
-      fine_row_reg  <= s_fine_row;
+    if (take) begin
+      fine_tap_reg    <= CENTER_TAP;
+      fine_row_reg    <= CENTER_ROW;
+      fine_rank_reg   <= {RANK_W{1'b0}};
+      fine_start_reg  <= head_start[CODE_PHASE_SAMPLE_W-1:0];
+      fine_center_reg <= head_doppler[DOPPLER_W-1:0];
+    end else if (fine_result && fine_better) begin
+      fine_peak_reg   <= s_fine_peak;
+      fine_tap_reg    <= s_fine_tap;
+      fine_row_reg    <= s_fine_row;
+      fine_rank_reg   <= result_rank_reg[RANK_W-1:0];
+      fine_start_reg  <= job_start_reg[result_rank_reg[RANK_W-1:0]];
+      fine_center_reg <= job_doppler_reg[result_rank_reg[RANK_W-1:0]];
     end
   end
 
@@ -438,7 +482,7 @@ module sacq_retire (
           end
         end
         STATE_FINE: begin
-          if (fine_have_reg && noise_valid_reg) begin
+          if (fine_done && noise_valid_reg) begin
             state_reg <= STATE_HIT;
           end
         end
@@ -469,11 +513,11 @@ module sacq_retire (
   end
 
   // record forming
-  wire [CODE_PHASE_SAMPLE_W-1:0] phase_sum = job_start_reg +
+  wire [CODE_PHASE_SAMPLE_W-1:0] phase_sum = fine_start_reg +
       {{(CODE_PHASE_SAMPLE_W - FINE_TAP_W) {1'b0}}, fine_tap_reg};
   wire [CODE_PHASE_SAMPLE_W-1:0] fine_phase = (phase_sum >= PHASE_WRAP) ? phase_sum - PHASE_WRAP :
       phase_sum;
-  wire [DOPPLER_W-1:0] fine_doppler = job_doppler_reg +
+  wire [DOPPLER_W-1:0] fine_doppler = fine_center_reg +
       {{(DOPPLER_W - FINE_ROW_W) {1'b0}}, fine_row_reg} - 1'b1;
   wire peak_clip = |fine_peak_reg[FINE_SUM_W-1:FIGURE_W];
   wire noise_clip = |noise_reg[FINE_SUM_W-1:FIGURE_W];
@@ -483,13 +527,14 @@ module sacq_retire (
 
   function [RECORD_W-1:0] record_head;
     input [SEQ_W-1:0] seq;
+    input [RANK_W-1:0] rank;
     input coarse;
     input sat;
     input [KIND_W-1:0] kind;
     input [SLOT_W-1:0] slot;
     input [PRN_W-1:0] prn;
     begin
-      record_head = {seq, {RESERVED_W{1'b0}}, coarse, sat, kind, slot, prn};
+      record_head = {seq, {RESERVED_W{1'b0}}, rank, coarse, sat, kind, slot, prn};
     end
   endfunction
 
@@ -511,6 +556,7 @@ module sacq_retire (
         OUTCOME_FINE: begin
           form_word0_reg <= record_head(
               job_seq_reg,
+              fine_rank_reg,
               1'b0,
               job_sat_reg || peak_clip || noise_clip,
               hit_reg ? KIND_HIT : KIND_MISS,
@@ -524,21 +570,21 @@ module sacq_retire (
         end
         OUTCOME_COARSE: begin
           form_word0_reg <= record_head(
-              job_seq_reg, 1'b1, job_sat_reg, KIND_MISS, job_slot_reg, job_prn_reg
+              job_seq_reg, {RANK_W{1'b0}}, 1'b1, job_sat_reg, KIND_MISS, job_slot_reg, job_prn_reg
           );
-          form_word1_reg <= {job_doppler_reg, {PHASE_PAD_W{1'b0}}, job_code_phase_reg};
+          form_word1_reg <= {fine_doppler, {PHASE_PAD_W{1'b0}}, fine_phase};
           form_word2_reg <= {{(FIGURE_W - ROW_W) {1'b0}}, job_peak_reg};
           form_word3_reg <= {{(FIGURE_W - ROW_SUM_W + SUM_SHIFT) {1'b0}}, coarse_noise};
         end
         OUTCOME_CAPTURE_ERROR: begin
           form_word0_reg <= record_head(
-              job_seq_reg, 1'b1, 1'b0, KIND_CAPTURE_ERROR, job_slot_reg, job_prn_reg
+              job_seq_reg, {RANK_W{1'b0}}, 1'b1, 1'b0, KIND_CAPTURE_ERROR, job_slot_reg, job_prn_reg
           );
           form_capture_error_reg <= 1'b1;
         end
         default: begin
-          form_word0_reg <=
-              record_head(job_seq_reg, 1'b1, 1'b0, KIND_ABORT, job_slot_reg, job_prn_reg);
+          form_word0_reg <= record_head(job_seq_reg, {RANK_W{1'b0}}, 1'b1, 1'b0, KIND_ABORT,
+                                        job_slot_reg, job_prn_reg);
         end
       endcase
     end
@@ -586,7 +632,7 @@ module sacq_retire (
     if (transfer) begin
       if (stop) begin
         rec_word0_reg <= record_head(
-            job_seq_reg, 1'b1, 1'b0, KIND_ABORT, job_slot_reg, job_prn_reg
+            job_seq_reg, {RANK_W{1'b0}}, 1'b1, 1'b0, KIND_ABORT, job_slot_reg, job_prn_reg
         );
         rec_word1_reg <= {RECORD_W{1'b0}};
         rec_word2_reg <= {RECORD_W{1'b0}};
@@ -600,6 +646,7 @@ module sacq_retire (
     end else if (rec_valid_reg && !m_rec_ready && stop) begin
       rec_word0_reg <= record_head(
           rec_word0_reg[RECORD_W-1:RECORD_W-SEQ_W],
+          {RANK_W{1'b0}},
           1'b1,
           1'b0,
           KIND_ABORT,
@@ -627,8 +674,8 @@ module sacq_retire (
   assign m_fine_valid = fine_cmd_valid_reg;
   assign m_fine_slot = job_slot_reg;
   assign m_fine_m = job_m_reg;
-  assign m_fine_start = job_start_reg;
-  assign m_fine_doppler = job_doppler_reg;
+  assign m_fine_start = job_start_reg[command_rank_reg[RANK_W-1:0]];
+  assign m_fine_doppler = job_doppler_reg[command_rank_reg[RANK_W-1:0]];
   assign m_fine_if_step = job_if_step_reg;
   assign s_fine_ready = fine_take;
 

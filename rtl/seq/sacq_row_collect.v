@@ -26,7 +26,7 @@ module sacq_row_collect (
     coarse_done,
     coarse_entry,
     result_passed,
-    result_code_phase,
+    result_listed,
     result_start,
     result_doppler,
     result_peak,
@@ -41,6 +41,10 @@ module sacq_row_collect (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2;
+  localparam integer QUEUE_SLOTS = 2;
+  localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
+  localparam integer POSITION_W = 2;
+  localparam integer LIST_SLOT_W = POSITION_W + 1;
   localparam integer PRODUCT_W = ROW_W + ROW_SUM_W;
   localparam integer SCREEN_SHIFT = 19;
   localparam integer SCREEN_W = ROW_W + SCREEN_SHIFT;
@@ -56,20 +60,23 @@ module sacq_row_collect (
       SAMPLES_PER_MS[CODE_PHASE_SAMPLE_W-1:0] - FINE_HALF_WINDOW[CODE_PHASE_SAMPLE_W-1:0];
   localparam integer ROW_OFFSET_VALUE = 2 * ROW_CENTER;
   localparam [DOPPLER_W-1:0] ROW_OFFSET = ROW_OFFSET_VALUE[DOPPLER_W-1:0];
+  localparam [CANDIDATE_W-1:0] LIST_FULL = FINE_CANDIDATES[CANDIDATE_W-1:0];
 
   // engine states
   localparam integer STATE_W = 4;
   localparam [STATE_W-1:0] STATE_IDLE = 4'd0;
-  localparam [STATE_W-1:0] STATE_START = 4'd1;
-  localparam [STATE_W-1:0] STATE_MULTIPLY = 4'd2;
-  localparam [STATE_W-1:0] STATE_COMPARE = 4'd3;
-  localparam [STATE_W-1:0] STATE_DECIDE = 4'd4;
-  localparam [STATE_W-1:0] STATE_UPDATE = 4'd5;
-  localparam [STATE_W-1:0] STATE_SCREEN = 4'd6;
-  localparam [STATE_W-1:0] STATE_SCREEN_WAIT = 4'd7;
-  localparam [STATE_W-1:0] STATE_SCREEN_COMPARE = 4'd8;
-  localparam [STATE_W-1:0] STATE_CELL = 4'd9;
-  localparam [STATE_W-1:0] STATE_FINISH = 4'd10;
+  localparam [STATE_W-1:0] STATE_CELL = 4'd1;
+  localparam [STATE_W-1:0] STATE_START = 4'd2;
+  localparam [STATE_W-1:0] STATE_LAUNCH = 4'd3;
+  localparam [STATE_W-1:0] STATE_MULTIPLY = 4'd4;
+  localparam [STATE_W-1:0] STATE_COMPARE = 4'd5;
+  localparam [STATE_W-1:0] STATE_DECIDE = 4'd6;
+  localparam [STATE_W-1:0] STATE_INSERT = 4'd7;
+  localparam [STATE_W-1:0] STATE_SCREEN = 4'd8;
+  localparam [STATE_W-1:0] STATE_SCREEN_WAIT = 4'd9;
+  localparam [STATE_W-1:0] STATE_SCREEN_COMPARE = 4'd10;
+  localparam [STATE_W-1:0] STATE_PASS = 4'd11;
+  localparam [STATE_W-1:0] STATE_FINISH = 4'd12;
 
   input wire clk;
   input wire rst_n;
@@ -102,13 +109,13 @@ module sacq_row_collect (
   input wire [LANES*TAG_W-1:0] sp_out_tag;
   output wire [SAT_EVENTS-1:0] sat_event;
 
-  // coarse results per handoff entry
+  // coarse results and candidate lists per handoff entry, rank 0 first
   output wire coarse_done;
   output wire coarse_entry;
   output wire [ENTRIES-1:0] result_passed;
-  output wire [ENTRIES*CODE_PHASE_SAMPLE_W-1:0] result_code_phase;
-  output wire [ENTRIES*CODE_PHASE_SAMPLE_W-1:0] result_start;
-  output wire [ENTRIES*DOPPLER_W-1:0] result_doppler;
+  output wire [ENTRIES*CANDIDATE_W-1:0] result_listed;
+  output wire [LIST_SLOTS*CODE_PHASE_SAMPLE_W-1:0] result_start;
+  output wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
   output wire [ENTRIES*ROW_W-1:0] result_peak;
   output wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
   output wire [ENTRIES-1:0] result_sat;
@@ -189,116 +196,148 @@ module sacq_row_collect (
     end
   end
 
-  // input buffers, one row per lane
-  // A lane delivers a row at most every 2,048 cycles, far longer than the
-  // engine needs for one, so a single register per lane cannot overflow.
-  reg [LANES-1:0] buffer_valid_reg;
-  reg [ROW_INDEX_W-1:0] buffer_index_reg[0:LANES-1];
-  reg buffer_entry_reg[0:LANES-1];
-  reg [ROW_W-1:0] buffer_peak_reg[0:LANES-1];
-  reg [FFT_LOG2-1:0] buffer_lag_reg[0:LANES-1];
-  reg [ROW_SUM_W-1:0] buffer_sum_reg[0:LANES-1];
-  reg [LANES-1:0] buffer_take;
-  reg take_lane;
+  // row queue
+  // Both lanes of the large build report a round's rows in the same cycle,
+  // and a round takes at least 2,048 cycles, so two slots never overflow.
+  reg [QUEUE_SLOTS-1:0] queue_valid_reg;
+  reg [ROW_INDEX_W-1:0] queue_index_reg[0:QUEUE_SLOTS-1];
+  reg queue_entry_reg[0:QUEUE_SLOTS-1];
+  reg [ROW_W-1:0] queue_peak_reg[0:QUEUE_SLOTS-1];
+  reg [FFT_LOG2-1:0] queue_lag_reg[0:QUEUE_SLOTS-1];
+  reg [ROW_SUM_W-1:0] queue_sum_reg[0:QUEUE_SLOTS-1];
+  reg [QUEUE_SLOTS-1:0] queue_claim;
+  reg [LANES-1:0] lane_slot;
 
   always @(*) begin
-    buffer_take = {LANES{1'b0}};
-    take_lane   = 1'b0;
-    if (buffer_valid_reg[0]) begin
-      buffer_take[0] = 1'b1;
-    end else if (buffer_valid_reg[LANES-1]) begin
-      buffer_take[LANES-1] = 1'b1;
-      take_lane = (LANES == 2);
+    queue_claim = {QUEUE_SLOTS{1'b0}};
+    lane_slot   = {LANES{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (det_row_valid[lane]) begin
+        if (!queue_valid_reg[0] && !queue_claim[0]) begin
+          queue_claim[0] = 1'b1;
+        end else begin
+          queue_claim[1]  = 1'b1;
+          lane_slot[lane] = 1'b1;
+        end
+      end
     end
   end
 
-  wire engine_idle;
+  reg [STATE_W-1:0] state_reg;
+  wire engine_idle = (state_reg == STATE_IDLE);
+  wire queue_take = engine_idle && (queue_valid_reg != {QUEUE_SLOTS{1'b0}});
+  wire take_slot = !queue_valid_reg[0];
+  wire [QUEUE_SLOTS-1:0] take_mask = queue_take ? (take_slot ? 2'b10 : 2'b01) : 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
-      buffer_valid_reg <= {LANES{1'b0}};
+      queue_valid_reg <= {QUEUE_SLOTS{1'b0}};
     end else begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (det_row_valid[lane]) begin
-          buffer_valid_reg[lane] <= 1'b1;
-        end else if (engine_idle && buffer_take[lane]) begin
-          buffer_valid_reg[lane] <= 1'b0;
-        end
-      end
+      queue_valid_reg <= (queue_valid_reg & ~take_mask) | queue_claim;
     end
   end
 
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (det_row_valid[lane]) begin
-        buffer_index_reg[lane] <= det_row_index[lane*ROW_INDEX_W+:ROW_INDEX_W];
-        buffer_entry_reg[lane] <= parity_entry_reg[det_row_job[lane]];
-        buffer_peak_reg[lane]  <= det_row_peak[lane*ROW_W+:ROW_W];
-        buffer_lag_reg[lane]   <= det_row_lag[lane*FFT_LOG2+:FFT_LOG2];
-        buffer_sum_reg[lane]   <= det_row_sum[lane*ROW_SUM_W+:ROW_SUM_W];
+        queue_index_reg[lane_slot[lane]] <= det_row_index[lane*ROW_INDEX_W+:ROW_INDEX_W];
+        queue_entry_reg[lane_slot[lane]] <= parity_entry_reg[det_row_job[lane]];
+        queue_peak_reg[lane_slot[lane]]  <= det_row_peak[lane*ROW_W+:ROW_W];
+        queue_lag_reg[lane_slot[lane]]   <= det_row_lag[lane*FFT_LOG2+:FFT_LOG2];
+        queue_sum_reg[lane_slot[lane]]   <= det_row_sum[lane*ROW_SUM_W+:ROW_SUM_W];
       end
     end
   end
 
-  // best row per entry
-  reg [ROW_INDEX_W-1:0] count_reg[0:ENTRIES-1];
-  reg [ROW_INDEX_W-1:0] best_index_reg[0:ENTRIES-1];
-  reg [ROW_W-1:0] best_peak_reg[0:ENTRIES-1];
-  reg [FFT_LOG2-1:0] best_lag_reg[0:ENTRIES-1];
-  reg [ROW_SUM_W-1:0] best_sum_reg[0:ENTRIES-1];
-
-  // candidate
-  reg [STATE_W-1:0] state_reg;
+  // candidate row
   reg candidate_entry_reg;
   reg [ROW_INDEX_W-1:0] candidate_index_reg;
   reg [ROW_W-1:0] candidate_peak_reg;
   reg [FFT_LOG2-1:0] candidate_lag_reg;
   reg [ROW_SUM_W-1:0] candidate_sum_reg;
+  reg candidate_zero_reg;
+  reg [CODE_PHASE_SAMPLE_W-1:0] candidate_phase_reg;
+  reg [CODE_PHASE_SAMPLE_W-1:0] candidate_start_reg;
+  reg [DOPPLER_W-1:0] candidate_doppler_reg;
 
-  assign engine_idle = (state_reg == STATE_IDLE);
-
-  // constant indexes, because the second slot only exists with two lanes
   always @(posedge clk) begin
-    if (engine_idle && (buffer_valid_reg != {LANES{1'b0}})) begin
-      if (take_lane) begin
-        candidate_entry_reg <= buffer_entry_reg[LANES-1];
-        candidate_index_reg <= buffer_index_reg[LANES-1];
-        candidate_peak_reg  <= buffer_peak_reg[LANES-1];
-        candidate_lag_reg   <= buffer_lag_reg[LANES-1];
-        candidate_sum_reg   <= buffer_sum_reg[LANES-1];
-      end else begin
-        candidate_entry_reg <= buffer_entry_reg[0];
-        candidate_index_reg <= buffer_index_reg[0];
-        candidate_peak_reg  <= buffer_peak_reg[0];
-        candidate_lag_reg   <= buffer_lag_reg[0];
-        candidate_sum_reg   <= buffer_sum_reg[0];
-      end
+    if (queue_take) begin
+      candidate_entry_reg <= queue_entry_reg[take_slot];
+      candidate_index_reg <= queue_index_reg[take_slot];
+      candidate_peak_reg  <= queue_peak_reg[take_slot];
+      candidate_lag_reg   <= queue_lag_reg[take_slot];
+      candidate_sum_reg   <= queue_sum_reg[take_slot];
+      candidate_zero_reg  <= (queue_sum_reg[take_slot] == {ROW_SUM_W{1'b0}});
     end
   end
 
-  wire [ROW_INDEX_W-1:0] entry_count = count_reg[candidate_entry_reg];
-  wire [ROW_INDEX_W-1:0] entry_best_index = best_index_reg[candidate_entry_reg];
-  wire [ROW_W-1:0] entry_best_peak = best_peak_reg[candidate_entry_reg];
-  wire [FFT_LOG2-1:0] entry_best_lag = best_lag_reg[candidate_entry_reg];
-  wire [ROW_SUM_W-1:0] entry_best_sum = best_sum_reg[candidate_entry_reg];
-  wire [THRESHOLD_W-1:0] entry_threshold = threshold_reg[candidate_entry_reg];
+  // candidate cell: code phase, window start and doppler
   wire [CENTER_W-1:0] entry_center = center_reg[candidate_entry_reg];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CELL_W-1:0] cell_scaled = {candidate_lag_reg, 10'd0} - {10'd0, candidate_lag_reg} +
+      CELL_OFFSET;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DOPPLER_W-1:0] cell_doppler = {{(DOPPLER_W - CENTER_W) {entry_center[CENTER_W-1]}}, entry_center} +
+      {{(DOPPLER_W - ROW_INDEX_W - 1) {1'b0}}, candidate_index_reg, 1'b0} - ROW_OFFSET;
+  wire [CODE_PHASE_SAMPLE_W-1:0] window_start = (candidate_phase_reg >= WINDOW_BACK) ?
+      candidate_phase_reg - WINDOW_BACK : candidate_phase_reg + WINDOW_WRAP;
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_CELL) begin
+      candidate_phase_reg   <= cell_scaled[CELL_W-1:CELL_SHIFT];
+      candidate_doppler_reg <= cell_doppler;
+    end
+    if (state_reg == STATE_START) begin
+      candidate_start_reg <= window_start;
+    end
+  end
+
+  // candidate lists, four slots per entry
+  reg [ROW_INDEX_W-1:0] list_index_reg[0:LIST_SLOTS-1];
+  reg [ROW_W-1:0] list_peak_reg[0:LIST_SLOTS-1];
+  reg [ROW_SUM_W-1:0] list_sum_reg[0:LIST_SLOTS-1];
+  reg list_zero_reg[0:LIST_SLOTS-1];
+  reg [CODE_PHASE_SAMPLE_W-1:0] list_start_reg[0:LIST_SLOTS-1];
+  reg [DOPPLER_W-1:0] list_doppler_reg[0:LIST_SLOTS-1];
+  reg [CANDIDATE_W-1:0] listed_reg[0:ENTRIES-1];
+  reg [ROW_INDEX_W-1:0] count_reg[0:ENTRIES-1];
+
+  // The candidate moves up from the first free slot, one listed cell per
+  // compare, and each cell it beats moves down one slot.
+  reg [CANDIDATE_W-1:0] position_reg;
+  wire [CANDIDATE_W-1:0] position_above = position_reg - 1'b1;
+  wire position_free = (position_reg != LIST_FULL);
+  wire [LIST_SLOT_W-1:0] slot_here = {candidate_entry_reg, position_reg[POSITION_W-1:0]};
+  wire [LIST_SLOT_W-1:0] slot_above = {candidate_entry_reg, position_above[POSITION_W-1:0]};
+  wire [LIST_SLOT_W-1:0] slot_best = {candidate_entry_reg, {POSITION_W{1'b0}}};
+  wire screen_start = (state_reg == STATE_SCREEN);
+  wire [LIST_SLOT_W-1:0] slot_compared = screen_start ? slot_best : slot_above;
+
+  wire [CANDIDATE_W-1:0] entry_listed = listed_reg[candidate_entry_reg];
+  wire [ROW_INDEX_W-1:0] entry_count = count_reg[candidate_entry_reg];
   wire [ROW_INDEX_W-1:0] entry_rows = rows_reg[candidate_entry_reg];
-  wire first_row = (entry_count == {ROW_INDEX_W{1'b0}});
+  wire [THRESHOLD_W-1:0] entry_threshold = threshold_reg[candidate_entry_reg];
   wire [ROW_INDEX_W-1:0] count_step = entry_count + 1'b1;
 
-  // cross products: candidate peak x best sum against best peak x candidate sum
-  wire screen_start = (state_reg == STATE_SCREEN);
-  wire compare_start = (state_reg == STATE_START) && !first_row;
+  // cross products with S, the row sum or 1 when the sum is 0
+  wire compare_start = (state_reg == STATE_LAUNCH);
+  wire [ROW_W-1:0] compared_peak = list_peak_reg[slot_compared];
+  wire [ROW_SUM_W-1:0] compared_scale = {
+    list_sum_reg[slot_compared][ROW_SUM_W-1:1],
+    list_sum_reg[slot_compared][0] | list_zero_reg[slot_compared]
+  };
+  wire [ROW_SUM_W-1:0] candidate_scale = {
+    candidate_sum_reg[ROW_SUM_W-1:1], candidate_sum_reg[0] | candidate_zero_reg
+  };
   wire [ROW_W-1:0] left_a = screen_start ? {{(ROW_W - THRESHOLD_W) {1'b0}}, entry_threshold} :
       candidate_peak_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire left_busy;
-  wire left_done;
-  wire [PRODUCT_W-1:0] left_product;
   wire right_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire left_done;
   wire right_done;
+  wire [PRODUCT_W-1:0] left_product;
   wire [PRODUCT_W-1:0] right_product;
 
   sacq_serial_multiplier #(
@@ -310,7 +349,7 @@ module sacq_row_collect (
       .clear  (stop),
       .start  (compare_start || screen_start),
       .a      (left_a),
-      .b      (entry_best_sum),
+      .b      (compared_scale),
       .busy   (left_busy),
       .done   (left_done),
       .product(left_product)
@@ -324,8 +363,8 @@ module sacq_row_collect (
       .rst_n  (rst_n),
       .clear  (stop),
       .start  (compare_start),
-      .a      (entry_best_peak),
-      .b      (candidate_sum_reg),
+      .a      (compared_peak),
+      .b      (candidate_scale),
       .busy   (right_busy),
       .done   (right_done),
       .product(right_product)
@@ -333,7 +372,7 @@ module sacq_row_collect (
 
   // two-step compare, halves first
   wire [PRODUCT_W-1:0] screen_left = {
-    {(PRODUCT_W - SCREEN_W) {1'b0}}, entry_best_peak, {SCREEN_SHIFT{1'b0}}
+    {(PRODUCT_W - SCREEN_W) {1'b0}}, list_peak_reg[slot_best], {SCREEN_SHIFT{1'b0}}
   };
   wire [PRODUCT_W-1:0] compare_left = (state_reg == STATE_SCREEN_COMPARE) ? screen_left :
       left_product;
@@ -355,11 +394,12 @@ module sacq_row_collect (
 
   wire compare_greater = high_greater_reg || (high_equal_reg && low_greater_reg);
   wire compare_equal = high_equal_reg && low_equal_reg;
-  reg  better_reg;
-  reg  passed_reg;
+  wire candidate_better = compare_greater ||
+      (compare_equal && (candidate_index_reg < list_index_reg[slot_above]));
+  reg passed_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || stop || (state_reg == STATE_START)) begin
+    if (!rst_n || stop || compare_start) begin
       left_done_reg  <= 1'b0;
       right_done_reg <= 1'b0;
     end else begin
@@ -372,25 +412,6 @@ module sacq_row_collect (
     end
   end
 
-  // coarse cell
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CELL_W-1:0] cell_scaled = {entry_best_lag, 10'd0} - {10'd0, entry_best_lag} + CELL_OFFSET;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CODE_PHASE_SAMPLE_W-1:0] cell_code_phase = cell_scaled[CELL_W-1:CELL_SHIFT];
-  wire [DOPPLER_W-1:0] cell_doppler = {{(DOPPLER_W - CENTER_W) {entry_center[CENTER_W-1]}}, entry_center} +
-      {{(DOPPLER_W - ROW_INDEX_W - 1) {1'b0}}, entry_best_index, 1'b0} - ROW_OFFSET;
-  reg [CODE_PHASE_SAMPLE_W-1:0] cell_code_phase_reg;
-  reg [DOPPLER_W-1:0] cell_doppler_reg;
-  wire [CODE_PHASE_SAMPLE_W-1:0] window_start = (cell_code_phase_reg >= WINDOW_BACK) ?
-      cell_code_phase_reg - WINDOW_BACK : cell_code_phase_reg + WINDOW_WRAP;
-
-  always @(posedge clk) begin
-    if (state_reg == STATE_SCREEN_COMPARE) begin
-      cell_code_phase_reg <= cell_code_phase;
-      cell_doppler_reg    <= cell_doppler;
-    end
-  end
-
   // engine
   always @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -398,12 +419,18 @@ module sacq_row_collect (
     end else begin
       case (state_reg)
         STATE_IDLE: begin
-          if (buffer_valid_reg != {LANES{1'b0}}) begin
-            state_reg <= STATE_START;
+          if (queue_take) begin
+            state_reg <= STATE_CELL;
           end
         end
+        STATE_CELL: begin
+          state_reg <= STATE_START;
+        end
         STATE_START: begin
-          state_reg <= first_row ? STATE_UPDATE : STATE_MULTIPLY;
+          state_reg <= (entry_listed == {CANDIDATE_W{1'b0}}) ? STATE_INSERT : STATE_LAUNCH;
+        end
+        STATE_LAUNCH: begin
+          state_reg <= STATE_MULTIPLY;
         end
         STATE_MULTIPLY: begin
           if ((left_done_reg || left_done) && (right_done_reg || right_done)) begin
@@ -414,9 +441,13 @@ module sacq_row_collect (
           state_reg <= STATE_DECIDE;
         end
         STATE_DECIDE: begin
-          state_reg <= STATE_UPDATE;
+          if (candidate_better && (position_above != {CANDIDATE_W{1'b0}})) begin
+            state_reg <= STATE_LAUNCH;
+          end else begin
+            state_reg <= STATE_INSERT;
+          end
         end
-        STATE_UPDATE: begin
+        STATE_INSERT: begin
           state_reg <= (count_step == entry_rows) ? STATE_SCREEN : STATE_IDLE;
         end
         STATE_SCREEN: begin
@@ -428,9 +459,9 @@ module sacq_row_collect (
           end
         end
         STATE_SCREEN_COMPARE: begin
-          state_reg <= STATE_CELL;
+          state_reg <= STATE_PASS;
         end
-        STATE_CELL: begin
+        STATE_PASS: begin
           state_reg <= STATE_FINISH;
         end
         STATE_FINISH: begin
@@ -445,14 +476,14 @@ module sacq_row_collect (
 
   always @(posedge clk) begin
     if (state_reg == STATE_START) begin
-      better_reg <= 1'b1;
-    end else if (state_reg == STATE_DECIDE) begin
-      better_reg <= compare_greater || (compare_equal && (candidate_index_reg < entry_best_index));
+      position_reg <= entry_listed;
+    end else if ((state_reg == STATE_DECIDE) && candidate_better) begin
+      position_reg <= position_above;
     end
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_CELL) begin
+    if (state_reg == STATE_PASS) begin
       passed_reg <= compare_greater || compare_equal;
     end
   end
@@ -460,40 +491,49 @@ module sacq_row_collect (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        count_reg[entry] <= {ROW_INDEX_W{1'b0}};
+        count_reg[entry]  <= {ROW_INDEX_W{1'b0}};
+        listed_reg[entry] <= {CANDIDATE_W{1'b0}};
       end
     end else begin
       if (alloc_valid) begin
-        count_reg[alloc_entry] <= {ROW_INDEX_W{1'b0}};
+        count_reg[alloc_entry]  <= {ROW_INDEX_W{1'b0}};
+        listed_reg[alloc_entry] <= {CANDIDATE_W{1'b0}};
       end
-      if (state_reg == STATE_UPDATE) begin
+      if (state_reg == STATE_INSERT) begin
         count_reg[candidate_entry_reg] <= count_step;
+        if (entry_listed != LIST_FULL) begin
+          listed_reg[candidate_entry_reg] <= entry_listed + 1'b1;
+        end
       end
     end
   end
 
+  // list moves: a beaten cell steps down, the candidate takes the slot it reached
   always @(posedge clk) begin
-    if ((state_reg == STATE_UPDATE) && better_reg) begin
-      best_index_reg[candidate_entry_reg] <= candidate_index_reg;
-      best_peak_reg[candidate_entry_reg]  <= candidate_peak_reg;
-      best_lag_reg[candidate_entry_reg]   <= candidate_lag_reg;
-      best_sum_reg[candidate_entry_reg]   <= candidate_sum_reg;
+    if ((state_reg == STATE_DECIDE) && candidate_better && position_free) begin
+      list_index_reg[slot_here]   <= list_index_reg[slot_above];
+      list_peak_reg[slot_here]    <= list_peak_reg[slot_above];
+      list_sum_reg[slot_here]     <= list_sum_reg[slot_above];
+      list_zero_reg[slot_here]    <= list_zero_reg[slot_above];
+      list_start_reg[slot_here]   <= list_start_reg[slot_above];
+      list_doppler_reg[slot_here] <= list_doppler_reg[slot_above];
+    end else if ((state_reg == STATE_INSERT) && position_free) begin
+      list_index_reg[slot_here]   <= candidate_index_reg;
+      list_peak_reg[slot_here]    <= candidate_peak_reg;
+      list_sum_reg[slot_here]     <= candidate_sum_reg;
+      list_zero_reg[slot_here]    <= candidate_zero_reg;
+      list_start_reg[slot_here]   <= candidate_start_reg;
+      list_doppler_reg[slot_here] <= candidate_doppler_reg;
     end
   end
 
   // results
   reg [ENTRIES-1:0] result_passed_reg;
-  reg [CODE_PHASE_SAMPLE_W-1:0] result_code_phase_reg[0:ENTRIES-1];
-  reg [CODE_PHASE_SAMPLE_W-1:0] result_start_reg[0:ENTRIES-1];
-  reg [DOPPLER_W-1:0] result_doppler_reg[0:ENTRIES-1];
   reg coarse_done_reg;
 
   always @(posedge clk) begin
     if (state_reg == STATE_FINISH) begin
       result_passed_reg[candidate_entry_reg] <= passed_reg;
-      result_code_phase_reg[candidate_entry_reg] <= cell_code_phase_reg;
-      result_start_reg[candidate_entry_reg] <= window_start;
-      result_doppler_reg[candidate_entry_reg] <= cell_doppler_reg;
     end
   end
 
@@ -507,13 +547,14 @@ module sacq_row_collect (
 
   genvar slot;
   generate
+    for (slot = 0; slot < LIST_SLOTS; slot = slot + 1) begin : g_list
+      assign result_start[slot*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W] = list_start_reg[slot];
+      assign result_doppler[slot*DOPPLER_W+:DOPPLER_W] = list_doppler_reg[slot];
+    end
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_result
-      assign result_code_phase[slot*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W] =
-          result_code_phase_reg[slot];
-      assign result_start[slot*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W] = result_start_reg[slot];
-      assign result_doppler[slot*DOPPLER_W+:DOPPLER_W] = result_doppler_reg[slot];
-      assign result_peak[slot*ROW_W+:ROW_W] = best_peak_reg[slot];
-      assign result_sum[slot*ROW_SUM_W+:ROW_SUM_W] = best_sum_reg[slot];
+      assign result_listed[slot*CANDIDATE_W+:CANDIDATE_W] = listed_reg[slot];
+      assign result_peak[slot*ROW_W+:ROW_W] = list_peak_reg[slot*FINE_CANDIDATES];
+      assign result_sum[slot*ROW_SUM_W+:ROW_SUM_W] = list_sum_reg[slot*FINE_CANDIDATES];
     end
   endgenerate
 

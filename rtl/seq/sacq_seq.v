@@ -17,6 +17,7 @@ module sacq_seq (
     cfg_prod_shift,
     cfg_power_shift,
     cfg_fine_threshold,
+    cfg_candidates,
     cap_filled,
     cap_running,
     abort_req,
@@ -99,6 +100,7 @@ module sacq_seq (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2;
+  localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
   localparam integer SLOT_W = 6;
   localparam integer BLOCK_W = 4;
   localparam integer ROTATION_W = 4;
@@ -128,6 +130,7 @@ module sacq_seq (
   input wire [SHIFT_W-1:0] cfg_prod_shift;
   input wire [SHIFT_W-1:0] cfg_power_shift;
   input wire [THRESHOLD_W-1:0] cfg_fine_threshold;
+  input wire [CANDIDATE_W-1:0] cfg_candidates;
   input wire [BANKS-1:0] cap_filled;
   input wire cap_running;
   input wire abort_req;
@@ -227,6 +230,15 @@ module sacq_seq (
     end
   end
 
+  // candidate count, sampled at job start with the rest of the configuration
+  reg [CANDIDATE_W-1:0] job_candidates_reg;
+
+  always @(posedge clk) begin
+    if (s_job_valid && s_job_ready) begin
+      job_candidates_reg <= cfg_candidates;
+    end
+  end
+
   // links between the parts
   wire stop;
   wire handoff_take;
@@ -252,9 +264,9 @@ module sacq_seq (
   wire coarse_done;
   wire coarse_entry;
   wire [ENTRIES-1:0] result_passed;
-  wire [ENTRIES*CODE_PHASE_SAMPLE_W-1:0] result_code_phase;
-  wire [ENTRIES*CODE_PHASE_SAMPLE_W-1:0] result_start;
-  wire [ENTRIES*DOPPLER_W-1:0] result_doppler;
+  wire [ENTRIES*CANDIDATE_W-1:0] result_listed;
+  wire [LIST_SLOTS*CODE_PHASE_SAMPLE_W-1:0] result_start;
+  wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
   wire [ENTRIES*ROW_W-1:0] result_peak;
   wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
   wire [ENTRIES-1:0] result_sat;
@@ -361,7 +373,7 @@ module sacq_seq (
       .coarse_done        (coarse_done),
       .coarse_entry       (coarse_entry),
       .result_passed      (result_passed),
-      .result_code_phase  (result_code_phase),
+      .result_listed      (result_listed),
       .result_start       (result_start),
       .result_doppler     (result_doppler),
       .result_peak        (result_peak),
@@ -391,10 +403,11 @@ module sacq_seq (
       .alloc_if_step       (alloc_if_step),
       .alloc_noise_exponent(alloc_noise_exponent),
       .alloc_fine_threshold(alloc_fine_threshold),
+      .alloc_candidates    (job_candidates_reg),
       .coarse_done         (coarse_done),
       .coarse_entry        (coarse_entry),
       .result_passed       (result_passed),
-      .result_code_phase   (result_code_phase),
+      .result_listed       (result_listed),
       .result_start        (result_start),
       .result_doppler      (result_doppler),
       .result_peak         (result_peak),

@@ -163,6 +163,7 @@ module sacq_top #(
   wire [SHIFT_W-1:0] cfg_prod_shift;
   wire [SHIFT_W-1:0] cfg_power_shift;
   wire [THRESHOLD_W-1:0] cfg_fine_threshold;
+  wire [CANDIDATE_W-1:0] cfg_candidates;
   wire abort_req;
   wire rec_valid;
   wire rec_ready;
@@ -235,6 +236,7 @@ module sacq_top #(
       .cfg_prod_shift    (cfg_prod_shift),
       .cfg_power_shift   (cfg_power_shift),
       .cfg_fine_threshold(cfg_fine_threshold),
+      .cfg_candidates    (cfg_candidates),
       .abort_req         (abort_req),
       .s_rec_valid       (rec_valid),
       .s_rec_ready       (rec_ready),
@@ -414,6 +416,7 @@ module sacq_top #(
       .cfg_prod_shift     (cfg_prod_shift),
       .cfg_power_shift    (cfg_power_shift),
       .cfg_fine_threshold (cfg_fine_threshold),
+      .cfg_candidates     (cfg_candidates),
       .cap_filled         (cap_filled),
       .cap_running        (cap_running),
       .abort_req          (abort_req),
