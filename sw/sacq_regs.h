@@ -21,6 +21,7 @@
 #define SACQ_SAT_FLAGS 0x038u
 #define SACQ_ERROR_FLAGS 0x03Cu
 #define SACQ_POWER_FORCE 0x040u
+#define SACQ_CANDIDATES 0x044u
 #define SACQ_JOB_CODE 0x050u
 #define SACQ_JOB_SEARCH 0x054u
 #define SACQ_JOB_THRESHOLD 0x058u
@@ -37,6 +38,7 @@
 #define SACQ_ID_LANES(v) (((v) >> 13) & 0x7u)
 #define SACQ_ID_CODE_SLOTS(v) (((v) >> 16) & 0x7Fu)
 #define SACQ_ID_MAGIC 0x5Au
+#define SACQ_ID_VERSION_VALUE 2u
 
 /* CTRL */
 #define SACQ_CTRL_CAPTURE_START (1u << 0)
@@ -67,7 +69,8 @@
 #define SACQ_SCALE_SIGNAL_RESET 0x000u
 #define SACQ_SCALE_INVERSE_RESET 0x03Fu
 #define SACQ_SHIFTS_RESET 0x0707u
-#define SACQ_FINE_THRESHOLD_RESET 0x0613u
+#define SACQ_FINE_THRESHOLD_RESET 0x0628u
+#define SACQ_CANDIDATES_RESET 4u
 
 /* SHIFTS */
 #define SACQ_SHIFTS_PROD(v) ((v) & 0x1Fu)
@@ -103,6 +106,10 @@
 #define SACQ_AWAKE_SPECTRUM (1u << 18)
 #define SACQ_AWAKE_TRANSFORM (1u << 19)
 
+/* CANDIDATES, 1 to 4; a write of another field value is refused */
+#define SACQ_CANDIDATES_MASK 0x7u
+#define SACQ_CANDIDATES_MAX 4u
+
 /* job staging registers */
 #define SACQ_JOB_CODE_MAKE(slot, prn) ((((uint32_t)(prn) & 0xFFu) << 8) | ((uint32_t)(slot) & 0x3Fu))
 #define SACQ_JOB_SEARCH_MAKE(center, rows, m) \
@@ -119,6 +126,7 @@
 #define SACQ_REC_KIND(w0) (((w0) >> 14) & 0x3u)
 #define SACQ_REC_SAT(w0) (((w0) >> 16) & 0x1u)
 #define SACQ_REC_COARSE(w0) (((w0) >> 17) & 0x1u)
+#define SACQ_REC_RANK(w0) (((w0) >> 18) & 0x3u)
 #define SACQ_REC_SEQ(w0) (((w0) >> 24) & 0xFFu)
 #define SACQ_REC_CODE_PHASE(w1) ((w1) & 0x3FFFu)
 #define SACQ_REC_DOPPLER(w1) ((int16_t)((w1) >> 16))
