@@ -36,7 +36,7 @@ Units
      - APB4 slave, registers, job queue, result FIFO, result port register, irq, code RAM and its arbiter
    * - Sequencer
      - ``sacq_seq`` (``sacq_frame_issue``, ``sacq_row_collect``)
-     - Job start, frame order and issue, spectrum scoreboard use, best row, screen, two-entry handoff, fine control, noise figure, retire, abort
+     - Job start, frame order and issue, spectrum scoreboard use, best row and candidates, screen, two-entry handoff, fine control, noise figure, retire, abort
    * - Resampler
      - ``sacq_resampler``
      - Carrier NCOs, 3-bit mixers, accumulate-and-dump, code path
@@ -101,7 +101,7 @@ The frame order of a job is, per lane:
 
 Spectrum banks are written at the transform output, long after their frame entered, and read at the transform input. Each bank (and the code spectrum) has a written flag in the spectrum unit. The sequencer clears a bank's flag when it starts the forward frame that will rewrite it, and the spectrum unit sets it when that frame's last output sample is written. An inverse frame starts only when the flags of its bank and of the code spectrum are set, in every lane that takes part. Because frames enter the transform in order, a bank is only rewritten after every frame that reads it has entered.
 
-A job starts when it is at the head of the queue with its banks filled, a handoff entry can be reserved, and the previous job's last inverse frame has been started on every lane. Its configuration is sampled then and kept per job: the schedule and the power shift travel with each frame, and the shifts, IF step and fine threshold travel with the job through the handoff to the fine step and retirement.
+A job starts when it is at the head of the queue with its banks filled, a handoff entry can be reserved, and the previous job's last inverse frame has been started on every lane. Its configuration is sampled then and kept per job: the schedule and the power shift travel with each frame, and the shifts, IF step, fine threshold and candidate count travel with the job through the handoff to the fine step and retirement.
 
 Interfaces
 ----------
@@ -278,7 +278,11 @@ Takes the lane's transform output (inverse frames only) and the power shift from
 Fine bank (``sacq_fine``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Command ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``). Read ports to ``sacq_arb`` and ``sacq_code_ram``. A job takes M x 16,368 + 159 cycles when its reads are granted at once. The input does not stall at the millisecond dumps, because the 105 accumulators are copied into a shadow chain and squared through one multiplier pair while the next millisecond accumulates.
+One command is one candidate: ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, ``s_cmd_m``, ``s_cmd_start`` (``s0``, 14 bits), ``s_cmd_doppler`` (``dc``, 16 bits signed), ``s_cmd_if_step`` (32). Result ``m_res_valid``, ``m_res_ready``, ``m_res_peak`` (40), ``m_res_tap`` (6), ``m_res_row`` (2: 0 for ``e = -1``), one per command and in command order. Read ports to ``sacq_arb`` and ``sacq_code_ram``.
+
+The bank takes ``FINE_PARALLEL`` (4) consecutive samples a cycle, a quarter of a chip. The code oscillator produces four chips a cycle into a delay line of ``FINE_LINE`` (38) chips, and sample k of a group meets tap j at line position 3 - k + j. Four rate steps stay below one chip, so a step crosses at most one chip edge and the oscillator keeps only the code word of the current chip and the word after it. Its pre-roll is ``FINE_PREROLL`` (9) steps of four chips ahead of sample 0, two chips more than tap 34 needs, and the two oldest chips leave the line unused. The three carrier oscillators each produce four phases a cycle from 2, 3 and 4 times their step, which are computed when a command loads. Every one of the 105 cells adds the four signed products of its row's mixed samples and its taps' chips in a registered pre-add (within +-24) ahead of its accumulator. A bank word holds 16 groups of four samples (12 in the last word of a bank), so a group never straddles two words or two banks. A millisecond of one candidate takes 4,092 cycles. After each millisecond the accumulators are copied into a shadow chain and squared through one multiplier pair (105 cycles) while the next millisecond accumulates, so the input never stalls at a dump.
+
+The bank accepts the next command once the previous command's last group has been taken and none of its reads is outstanding. The candidates of a job therefore follow each other with only the command setup and the pre-roll between them, while the last dump and the result of the previous candidate drain. Results leave one per command and in command order from a single result register, and the result of command c must be taken before command c + 1 reaches its own. The sample reader holds the bank word in use and requests up to two more ahead, so a read that waits behind the resampler costs no cycle. Read addresses and the code slot change only when a new request is raised, the result only when its valid rises, and the cell operands only with a valid group. With reads granted at once, a candidate takes M x 4,092 + 23 to 28 cycles from one acceptance to the next, and its result follows M x 4,092 + 137 cycles after acceptance, 115 cycles after its last group (``make test TESTS=fine``).
 
 Registers and sequencer (``sacq_regs``, ``sacq_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -300,9 +304,9 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - in
      - 8, 8, 6, 8, 5, 5, 16
      - Job fields
-   * - ``cfg_if_step``, ``cfg_scale_code``, ``cfg_scale_signal``, ``cfg_scale_inverse``, ``cfg_prod_shift``, ``cfg_power_shift``, ``cfg_fine_threshold``
+   * - ``cfg_if_step``, ``cfg_scale_code``, ``cfg_scale_signal``, ``cfg_scale_inverse``, ``cfg_prod_shift``, ``cfg_power_shift``, ``cfg_fine_threshold``, ``cfg_candidates``
      - in
-     - 32, 11, 11, 11, 5, 5, 16
+     - 32, 11, 11, 11, 5, 5, 16, 3
      - Live configuration, sampled at job start
    * - ``cap_filled``, ``cap_running``
      - in
@@ -332,6 +336,8 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - out
      - 1
      - Pulse, a capture-error record retired
+
+The row collector keeps, for each handoff entry, the candidate list: up to four row peaks in rank order, each with its lag, row index, peak and row ``SUM``. Every reported row offers its peak, which is placed into the list by comparing cross products with the listed cells one at a time through the collector's multiplier. Rows wait in a two-entry queue, because both lanes of the large build report a round's rows in the same cycle, and each row is absorbed in a few hundred cycles, well within the 2,048 cycles or more in which a round brings at most two rows. The list's first entry is the best row's peak, which gives the screen and the noise figure. The fine control issues one fine command per candidate in rank order, up to the job's ``CANDIDATES``, keeps the best result (a later candidate replaces it only with a strictly larger peak), and retires the record from that candidate's ``s0`` and ``dc`` with its rank. A flush between two candidates ends the fine step like a flush at any other time.
 
 During an abort the sequencer pops every queued job and retires an aborted record for it after those of the jobs in flight. ``sacq_regs`` copies a record with ``KIND`` hit to the result port when ``PORT_ENABLE`` is set, and asserts ``m_rec_ready`` only when the FIFO has space and, with the port enabled, the port register is empty. The APB side of the code RAM is a request port (``valid``, ``ready``, ``write``, ``slot``, ``word``, ``wdata``) with a read response (``rvalid``, ``rdata``).
 
@@ -415,12 +421,12 @@ At 360.096 MHz the cycle is 2.777 ns. A stage holds at most one 16 x 17 multiply
    * - Transform cycles
      - 190,464
      - 100,352
-   * - Fine step cycles (M x 16,368 plus dumps)
-     - about 66,000
-     - about 66,000
+   * - Fine step cycles, four candidates (4 x M x 4,092 plus dumps)
+     - 65,679 (``make test TESTS=power_job``)
+     - about 65,700
    * - Job latency (requirement)
      - about 259,000 (300,000)
      - about 169,000 (180,000)
-   * - Per PRN over 32 jobs (requirement)
-     - about 190,500 (220,000)
-     - about 100,400 (115,000)
+   * - Per PRN averaged over 32 jobs, with the last fine step (requirement)
+     - about 192,600 (220,000)
+     - about 102,500 (115,000)
