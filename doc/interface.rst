@@ -585,6 +585,8 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
      - Queued behind it
    * - Configuration register written while a job runs
      - Takes effect for the next job to start
+   * - Configuration register written in the cycle in which a job starts
+     - The write acts first, so the starting job uses the new value
    * - Code RAM written while a job reads that slot
      - Record content unspecified, exactly one record, no hang
    * - Code RAM access while the resampler or the fine bank reads it

@@ -86,13 +86,17 @@ Operands are held while they carry nothing. The address, data and enable inputs 
      - FIFO ``m_valid``
    * - Capture bank writes (``m_wr_bank``, ``m_wr_addr``, ``m_wr_data``)
      - ``m_wr_valid``
+   * - Transform input (``s_*`` at ``sacq_fft``)
+     - ``s_valid``
+   * - Transform output sets (``m_forward_*``, ``m_inverse_*``)
+     - That set's own valid
 
 The front-end sample pin is outside the rule, because the front end drives a new sample in every ``fe_clk`` cycle. The checkers sample each port on its unit's own clock, so a change while that clock is stopped is seen at its next edge. The RAM checker has no reset and checks every cycle, and the unit checkers skip the first cycle after a reset or a flush of their unit.
 
 Frame issue
 -----------
 
-Producers (the resampler for code and forward frames, the spectrum unit for inverse frames) drive the transform input through an OR of their outputs, because exactly one producer is active per lane at a time. A producer raises ``ready`` when it can deliver a whole frame without a gap. After a start pulse in cycle ``t``, it drives the frame in cycles ``t + LAT`` to ``t + LAT + 2,047``, with ``LAT = RESAMPLER_LATENCY`` or ``SPECTRUM_LATENCY``. The sequencer starts the next frame so that its first sample follows the previous frame's last sample, which keeps the transform busy in every cycle across rows and jobs. Every start carries the frame's descriptor (``TAG_*`` fields), its inverse flag and its 11-bit schedule, and the producer puts them out with the frame's first sample.
+Producers (the resampler for code and forward frames, the spectrum unit for inverse frames) drive the transform input through a multiplexer selected by the producer's valid, because exactly one producer is active per lane at a time. In cycles without a valid sample the lane repeats its last sample, so the transform input holds between frames. A producer raises ``ready`` when it can deliver a whole frame without a gap. After a start pulse in cycle ``t``, it drives the frame in cycles ``t + LAT`` to ``t + LAT + 2,047``, with ``LAT = RESAMPLER_LATENCY`` or ``SPECTRUM_LATENCY``. The sequencer starts the next frame so that its first sample follows the previous frame's last sample, which keeps the transform busy in every cycle across rows and jobs. Every start carries the frame's descriptor (``TAG_*`` fields), its inverse flag and its 11-bit schedule, and the producer puts them out with the frame's first sample.
 
 The frame order of a job is, per lane:
 
