@@ -319,7 +319,7 @@ task start_trial(input int kind, input int offset, output bit same);
     cfg_if_step += 2 * DOPPLER_STEP_250HZ;
   end
   job = tb_job_new(seq, 0, control_prn, 4, 3, 1, 'h0800, step, cfg_scale_code, cfg_scale_signal,
-                   cfg_scale_inverse, cfg_shifts, cfg_fine_threshold);
+                   cfg_scale_inverse, cfg_shifts, cfg_fine_threshold, cfg_candidates);
   expect_job(job, port_enable);
   drain_records(2, 1_000_000);
   expect_idle(200_000);
