@@ -136,6 +136,7 @@ module tb_power #(
     input logic fine_code_ready,
     input logic fine_code_rvalid,
     input logic fine_res_valid,
+    input logic fine_res_ready,
 
     input logic [LANES-1:0] fft_flush,
     input logic [LANES-1:0] fft_in_valid,
@@ -155,6 +156,7 @@ module tb_power #(
   import tb_pkg::BANK_WORDS;
   import tb_pkg::BANK_WORD_SAMPLES;
   import tb_pkg::BANK_LAST_WORD_SAMPLES;
+  import tb_pkg::FINE_PARALLEL;
   import tb_power_pkg::*;
 
   localparam int UNITS = 4 + 3 * LANES;
@@ -204,7 +206,7 @@ module tb_power #(
     fine_snap_back = fine_snap_rvalid;
     fine_code_req = fine_code_valid && fine_code_ready;
     fine_code_back = fine_code_rvalid;
-    fine_done = fine_res_valid;
+    fine_done = fine_res_valid && fine_res_ready;
     if (reset || fine_cut) fine_addrs.delete();
     else if (fine_snap_req) fine_addrs.push_back(int'(fine_snap_addr));
     fine_words = 0;
@@ -232,7 +234,7 @@ module tb_power #(
   int rs_code_open = 0;
   int rs_frames = 0;
 
-  bit fine_job = 1'b0;
+  int fine_open = 0;
   longint fine_goal = 0;
   longint fine_used = 0;
   longint fine_credit = 0;
@@ -295,26 +297,34 @@ module tb_power #(
     if (rs_end && rs_frames > 0) rs_frames--;
     if (reset || rs_cut) rs_frames = 0;
 
-    // fine bank: reads in flight, one sample accumulated a cycle, then the dumps to its result
+    // fine bank: reads in flight, up to FINE_PARALLEL samples accumulated a cycle, then the
+    // dumps to each command's result; a command is accepted while the one before still drains
     snap_busy = port_busy(fine_snap_open, fine_snap_req, fine_snap_back, reset || fine_cut);
     code_busy = port_busy(fine_code_open, fine_code_req, fine_code_back, reset || fine_cut);
     if (fine_cmd) begin
-      fine_job = 1'b1;
-      fine_goal = longint'(fine_m) * SAMPLES_PER_MS;
-      fine_used = 0;
-      fine_credit = 0;
+      fine_open++;
+      fine_goal += longint'(fine_m) * SAMPLES_PER_MS;
     end
     fine_credit += longint'(fine_words);
     data[3] = snap_busy || code_busy;
-    if (fine_job) begin
+    if (fine_open > 0) begin
       if (fine_credit > 0 && fine_used < fine_goal) begin
+        longint take;
+        take = FINE_PARALLEL;
+        if (take > fine_credit) take = fine_credit;
+        if (take > fine_goal - fine_used) take = fine_goal - fine_used;
         data[3] = 1'b1;
-        fine_credit--;
-        fine_used++;
+        fine_credit -= take;
+        fine_used += take;
       end else if (fine_used >= fine_goal) data[3] = 1'b1;
-      if (fine_done) fine_job = 1'b0;
+      if (fine_done) fine_open--;
     end
-    if (reset || fine_cut) fine_job = 1'b0;
+    if (reset || fine_cut || fine_open == 0) begin
+      fine_open = 0;
+      fine_goal = 0;
+      fine_used = 0;
+      fine_credit = 0;
+    end
 
     for (int lane = 0; lane < LANES; lane++) begin
       // transform: a sample anywhere from its entry to its exit
@@ -443,6 +453,7 @@ bind sacq_large tb_power #(
     .fine_code_ready(top.fine.m_code_ready),
     .fine_code_rvalid(top.fine.s_code_rvalid),
     .fine_res_valid(top.fine.m_res_valid),
+    .fine_res_ready(top.fine.m_res_ready),
     .fft_flush({top.g_lane[1].fft.flush, top.g_lane[0].fft.flush}),
     .fft_in_valid({top.g_lane[1].fft.s_valid, top.g_lane[0].fft.s_valid}),
     .fft_in_first({top.g_lane[1].fft.s_first, top.g_lane[0].fft.s_first}),
@@ -504,6 +515,7 @@ bind sacq_small tb_power #(
     .fine_code_ready(top.fine.m_code_ready),
     .fine_code_rvalid(top.fine.s_code_rvalid),
     .fine_res_valid(top.fine.m_res_valid),
+    .fine_res_ready(top.fine.m_res_ready),
     .fft_flush(top.g_lane[0].fft.flush),
     .fft_in_valid(top.g_lane[0].fft.s_valid),
     .fft_in_first(top.g_lane[0].fft.s_first),

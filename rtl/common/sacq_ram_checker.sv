@@ -11,8 +11,9 @@ module sacq_ram_checker #(
 );
 
   // The wrapper has no reset, so the first edge is skipped by an initial
-  // value. A user that does not hold its inputs fails in every idle cycle,
-  // so only the first failure of each property is printed.
+  // value, because the users' access registers are cleared only by it. A user
+  // that does not hold its inputs fails in every idle cycle, so only the first
+  // failure of each property is printed.
   /* verilator lint_off PROCASSINIT */
   logic              sampled = 1'b0;
   int unsigned       control_failures = 0;
@@ -34,12 +35,12 @@ module sacq_ram_checker #(
   // verilog_format: off
   // access only while awake
   a_access_awake :
-  assert property (@(posedge clk) ce |-> awake)
+  assert property (@(posedge clk) sampled && ce |-> awake)
   else $error("ram accessed while not awake");
 
   // known controls on access
   a_access_known :
-  assert property (@(posedge clk) ce |-> !$isunknown({we, addr}))
+  assert property (@(posedge clk) sampled && ce |-> !$isunknown({we, addr}))
   else $error("ram access with unknown we or addr");
 
   // Inputs hold outside their accesses. The values are compared with ===,

@@ -89,13 +89,12 @@ module sacq_row_buffer #(
         end
       end
 
-      // the access registers hold random values until the first reset edge
       sacq_ram_sp #(
           .DEPTH(HALF_DEPTH),
           .WIDTH(WIDTH)
       ) u_ram (
           .clk  (clk),
-          .ce   (ce_reg[half] & rst_n),
+          .ce   (ce_reg[half]),
           .we   (we_reg[half]),
           .addr (addr_reg[half]),
           .wdata(wdata_reg[half]),

@@ -97,13 +97,12 @@ module sacq_arb #(
         end
       end
 
-      // the access registers hold random values until the first reset edge
       sacq_ram_sp #(
           .DEPTH(BANK_WORDS),
           .WIDTH(BANK_WORD_W)
       ) ram (
           .clk  (clk),
-          .ce   (ce_reg[bank] && rst_n),
+          .ce   (ce_reg[bank]),
           .we   (we_reg[bank]),
           .addr (addr_reg[bank]),
           .wdata(wdata_reg[bank]),

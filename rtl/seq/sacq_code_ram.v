@@ -87,13 +87,12 @@ module sacq_code_ram #(
     end
   end
 
-  // the access registers hold random values until the first reset edge
   sacq_ram_sp #(
       .DEPTH(DEPTH),
       .WIDTH(CODE_WORD_W)
   ) ram (
       .clk  (clk),
-      .ce   (ce_reg && rst_n),
+      .ce   (ce_reg),
       .we   (we_reg),
       .addr (addr_reg),
       .wdata(wdata_reg),

@@ -332,8 +332,8 @@ module sacq_spectrum (
   // spectrum memories
   // Every RAM has its own access registers, loaded one cycle ahead of its
   // access and only for it, so its inputs hold while the other RAMs work.
-  // Accesses are held off during reset, because the control registers are
-  // only cleared by the first reset edge and may start in any state.
+  // An access loaded in the cycle before a reset is asserted still completes,
+  // so that its address and data never move without it.
   wire access_open = rst_n && !flush;
   wire signal_read_next = access_open && read_run_next && read_active_next;
   wire [BANKS*WORD_W-1:0] bank_rdata;
@@ -377,7 +377,7 @@ module sacq_spectrum (
           .WIDTH(WORD_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (ce_reg && rst_n),
+          .ce   (ce_reg),
           .we   (we_reg),
           .addr (addr_reg),
           .wdata(wdata_reg),
@@ -424,7 +424,7 @@ module sacq_spectrum (
           .WIDTH(WORD_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (ce_reg && rst_n),
+          .ce   (ce_reg),
           .we   (we_reg),
           .addr (addr_reg),
           .wdata(wdata_reg),
