@@ -322,7 +322,7 @@ module sacq_retire (
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (!rst_n || take) begin
       command_rank_reg <= {CANDIDATE_W{1'b0}};
     end else if (fine_cmd_accept) begin
       command_rank_reg <= command_rank_step;
@@ -345,7 +345,7 @@ module sacq_retire (
   wire fine_better = (result_rank_reg == {CANDIDATE_W{1'b0}}) || (s_fine_peak > fine_peak_reg);
 
   always @(posedge clk) begin
-    if (take) begin
+    if (!rst_n || take) begin
       result_rank_reg <= {CANDIDATE_W{1'b0}};
     end else if (fine_result) begin
       result_rank_reg <= result_rank_reg + 1'b1;
