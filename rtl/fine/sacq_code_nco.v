@@ -39,17 +39,19 @@ module sacq_code_nco #(
   // 16-bit dc, so 29 bits hold it, and four steps stay below one chip.
   localparam RATE_W = 29;
   localparam MULTIPLE_W = RATE_W + $clog2(PARALLEL);
-  localparam RATE_LOW_W = 16;
-  localparam RATE_HIGH_W = RATE_W - RATE_LOW_W;
   localparam K_W = 15;
   localparam PRODUCT_W = DOPPLER_W + K_W - 1;
   localparam ROUND_SHIFT = 8;
   localparam ADJUST_W = PRODUCT_W - ROUND_SHIFT;
   localparam COUNT_W = START_W + 1;
+  localparam SLICE_W = 8;
+  localparam TOP_SLICE_W = RATE_W - 3 * SLICE_W;
+  localparam SLICE_PRODUCT_W = COUNT_W + SLICE_W;
+  localparam PAIR_W = SLICE_PRODUCT_W + SLICE_W + 1;
   localparam TOTAL_W = COUNT_W + RATE_W;
   localparam WHOLE_W = TOTAL_W - FRAC_W;
   localparam BIT_W = CHIP_W - WORD_INDEX_W;
-  localparam SETUP_STAGES = 5;
+  localparam SETUP_STAGES = 6;
   localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam CLAIM_W = LEVEL_W + 1;
 
@@ -120,18 +122,31 @@ module sacq_code_nco #(
     end
   endgenerate
 
-  // start phase, (-(s0 + pre-roll) R) mod (1,023 x 2^32), as a split multiply
-  wire [COUNT_W+RATE_LOW_W-1:0] partial_low = count_reg * rate_reg[RATE_LOW_W-1:0];
-  wire [COUNT_W+RATE_HIGH_W-1:0] partial_high = count_reg * rate_reg[RATE_W-1:RATE_LOW_W];
+  // start phase, (-(s0 + pre-roll) R) mod (1,023 x 2^32), as four slice
+  // products summed in pairs and then in one, so no stage holds a wide carry
+  wire [SLICE_PRODUCT_W-1:0] slice_0 = count_reg * rate_reg[SLICE_W-1:0];
+  wire [SLICE_PRODUCT_W-1:0] slice_1 = count_reg * rate_reg[2*SLICE_W-1:SLICE_W];
+  wire [SLICE_PRODUCT_W-1:0] slice_2 = count_reg * rate_reg[3*SLICE_W-1:2*SLICE_W];
+  wire [SLICE_PRODUCT_W-1:0] slice_3 = count_reg * {{(SLICE_W - TOP_SLICE_W) {1'b0}}, rate_reg[RATE_W-1:3*SLICE_W]};
 
-  reg [COUNT_W+RATE_LOW_W-1:0] partial_low_reg;
-  reg [COUNT_W+RATE_HIGH_W-1:0] partial_high_reg;
+  reg [SLICE_PRODUCT_W-1:0] slice_0_reg;
+  reg [SLICE_PRODUCT_W-1:0] slice_1_reg;
+  reg [SLICE_PRODUCT_W-1:0] slice_2_reg;
+  reg [SLICE_PRODUCT_W-1:0] slice_3_reg;
+  reg [PAIR_W-1:0] pair_low_reg;
+  reg [PAIR_W-1:0] pair_high_reg;
   reg [TOTAL_W-1:0] total_reg;
   reg [CHIP_W-1:0] whole_reg;
   reg [FRAC_W-1:0] frac_reg;
 
-  wire [        TOTAL_W-1:0] total_next = {partial_high_reg, {RATE_LOW_W{1'b0}}} +
-      {{(TOTAL_W - COUNT_W - RATE_LOW_W) {1'b0}}, partial_low_reg};
+  wire [PAIR_W-1:0] pair_low_next = {1'b0, slice_1_reg, {SLICE_W{1'b0}}} + {{(SLICE_W + 1) {1'b0}}, slice_0_reg};
+  wire [PAIR_W-1:0] pair_high_next = {1'b0, slice_3_reg, {SLICE_W{1'b0}}} + {{(SLICE_W + 1) {1'b0}}, slice_2_reg};
+  // the product is below 2^TOTAL_W, so the top bits of the sum are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIR_W+2*SLICE_W-1:0] total_sum = {pair_high_reg, {(2 * SLICE_W) {1'b0}}} +
+      {{(2 * SLICE_W) {1'b0}}, pair_low_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TOTAL_W-1:0] total_next = total_sum[TOTAL_W-1:0];
   wire [WHOLE_W-1:0] total_whole = total_reg[TOTAL_W-1:FRAC_W];
   // the product stays below 2 x 1,023 x 2^32, so one subtraction reduces it
   wire whole_wraps = total_whole >= WHOLE_CHIPS;
@@ -140,13 +155,19 @@ module sacq_code_nco #(
 
   always @(posedge clk) begin
     if (setup_reg[1]) begin
-      partial_low_reg  <= partial_low;
-      partial_high_reg <= partial_high;
+      slice_0_reg <= slice_0;
+      slice_1_reg <= slice_1;
+      slice_2_reg <= slice_2;
+      slice_3_reg <= slice_3;
     end
     if (setup_reg[2]) begin
-      total_reg <= total_next;
+      pair_low_reg  <= pair_low_next;
+      pair_high_reg <= pair_high_next;
     end
     if (setup_reg[3]) begin
+      total_reg <= total_next;
+    end
+    if (setup_reg[4]) begin
       whole_reg <= whole_reduced;
       frac_reg  <= total_reg[FRAC_W-1:0];
     end
