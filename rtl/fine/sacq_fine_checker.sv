@@ -503,7 +503,7 @@ bind sacq_fine sacq_fine_checker u_fine_checker (
     .chip            (u_code_nco.chip_reg),
     .phase_frac      (u_code_nco.phase_frac_reg),
     .rate            ({3'b000, u_code_nco.rate_reg}),
-    .total_valid     (u_code_nco.setup_reg[3]),
+    .total_valid     (u_code_nco.setup_reg[4]),
     .total_whole     (u_code_nco.total_whole),
     .correlate_valid (correlate_valid_reg),
     .line            (correlate_line_reg),
