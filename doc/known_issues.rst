@@ -5,11 +5,15 @@ The open issues of the design and its verification are listed below, one
 list item each. An item that names a test as ``test:`` followed by the test
 name marks that test as an expected failure of ``make test``.
 
-- ``test:model_detection``: at 40 dB-Hz with M = 4 the reference model detects 178 of 200 snapshots (89.0%) at the default fine threshold, against the 95% target (``make detection``). The coarse maximum misses the signal cell in most of the failures, so the fine step cannot recover them. A variant of the model with 5-bit carrier tables in the fine bank was also tried and reached about 91.5%, still short, so it was not adopted. The design has the same arithmetic as the model, so the figure holds for the RTL.
-- ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test model_caf_datapath).
-- Synthesis (``make synth``) misses the 2,777 ps clock before repair by 103 ps in the small build (the transform's twiddle partial products, whose operand registers drive some 36 loads) and by 29 ps in the large build (the sequencer's serial multiplier). Two rounds of RTL changes were made (twiddle products split over two stages, the multiplier's carry taken from its running sum), and the synthesis layout estimate after repair meets the clock by 30 ps and 8 ps. The figures move by tens of picoseconds between runs.
-- Place and route (``make pnr``), the equivalence check of the routed netlists, and the simulation of a synthesized netlist from an unknown start state are not built yet.
-- In the small build the resampler stays clocked while it holds the set B command through the even rows' inverse frames (about 108,600 enabled cycles for 18,432 output samples a job). This meets the 105% rule because a held command counts as data, but the clock runs idle.
-- ``OVERFLOW`` cannot be provoked in normal operation, so the overflow path is covered only by the capture designer's unit checks and the capture checker, not by a top-level test.
-- Two same-cycle rules of the interface specification have no test: a W1C write in the cycle in which hardware sets the bit, and a pop in the cycle in which a record is committed to an empty FIFO.
-- Mutants M13 (the transform's twiddle stage) and M22 (the sequencer's serial multiplier) survive their tests. Both change the reset value of a register that is overwritten before anything reads it, so no test can see them, but the module-level equivalence check compares registers one by one and cannot prove them. Until they are proved, the mutants of ``rtl/fft`` and ``rtl/seq`` are run by ``make mutants MUTANT_UNITS='rtl/fft rtl/seq'`` and not in continuous integration.
+- ``test:model_detection``: at 40 dB-Hz with M = 4 the reference model detects 181 of 200 snapshots (90.5%) with four candidates and the default fine threshold 0x0628, against the 95% target (``make detection``). False alarms are 3 of 200 (1.5%). With one candidate it detected 178. Two changes were measured on development seeds (20,000 to 20,199 with signal, 30,000 to 30,199 without) that no target uses: one to four candidates from the row peaks alone or from the peaks and second peaks (177 to 181 of 200), and 3-bit carrier tables of 16 and 32 phases (164 to 175 of 200, because their uneven magnitudes raise the threshold). Choosing the fine Doppler from the three row sums at the winning tap (a parabola on the sums or on their square roots, or a least-squares fit of the 1 ms response) was also tried on the development seeds and changed no outcome. Of the 19 development misses with four candidates, 9 have the right code phase and a fine Doppler 251 to 525 Hz off (three of them have a data bit edge inside a millisecond of the snapshot), 8 are right cells just under the threshold, and 2 have the true cell ranked fifth or later. More candidates cannot reach the first two groups. The design's records equal the model's in the ten trials ``trial_000`` to ``trial_180`` (seven detected, the same three missed as by the model).
+- ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
+- The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
+- SYNTH_ITEM
+- LAYOUT_ITEM
+- The snapshot and code RAM read ports return their read data to zero in the cycle after each return instead of holding it, because the bank's own read register also serves the other readers. A strict hold needs a return register per read port (128 and 32 flops). The resampler's checker accepts a held value or zero on these inputs.
+- The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.
+- The hold checkers of the gated units sample on each unit's own gated clock, so a change of an input while that clock is stopped is seen only at the unit's next edge. The RAM checker skips the first edge after power-up, which the users' access registers need to leave their power-up state.
+- No assertion checks that the resampler's ``active`` output covers every cycle in which its state can change. A missing term would show in the top-level tests as a stalled or wrong frame.
+- The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
+- The random tests ``random_s1``, ``random_s2`` and ``random_large_s3`` abort many of their jobs: of 36 and 28 records in the two small-build runs, 16 and 23 finished normally.
+MUTANT_ITEM

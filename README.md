@@ -1,12 +1,12 @@
 # Stresa-ACQ
 
-Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS receiver. It captures a snapshot of 2-bit IF samples from the RF front end, searches a queue of codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the best cell over 105 serial correlators with code-Doppler compensation, and hands each hit to the tracking block. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and the testbench, and targets ASAP7 with the core clock at 360.096 MHz and the front-end clock at 16.368 MHz.
+Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS receiver. It captures a snapshot of 2-bit IF samples from the RF front end, searches a queue of codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the four best row peaks over 105 serial correlators each with code-Doppler compensation, and hands each hit to the tracking block. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and the testbench, and targets ASAP7 with the core clock at 360.096 MHz and the front-end clock at 16.368 MHz.
 
 ```
  fe_clk | clk
  front end -> capture --async FIFO--> capture core side -> bank arbiter -> snapshot RAM (1 bank per ms)
                                                               |          \
- APB -> registers, code RAM ----------------------------> resampler       fine bank
+ APB -> registers, code RAM ----------------------------> resampler       fine bank, 4 samples a cycle
           job queue, result FIFO,                   (carrier NCO, 3-bit   (code NCO, 35 taps,
           result port, irq                           mix, A&D to 2,048)    3 carriers, 105 cells)
                                                               |                 |
@@ -15,7 +15,7 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
                                       |   \-> code and signal spectra           |
                                       +--> detector (row buffer, peak, mean)    |
                                                               |                 |
-                  sequencer: job start, frame order, best row, handoff, fine control, retire
+                  sequencer: job start, frame order, candidates, handoff, fine control, retire
                   power controller: one clock gate per unit, RAM sleep
 ```
 
@@ -26,9 +26,9 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
 - A 2,048-point radix-2^2 single-path delay-feedback transform, forward and inverse, one sample per cycle with frames back to back, a per-stage scaling schedule for each frame type and sticky saturation flags.
 - Doppler rows by circular bin rotation (whole-kHz rows from one set of transforms, half-kHz rows from a second set mixed 500 Hz higher), conjugate multiply with scaling and saturation.
 - Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication.
-- Fine search of 3 Doppler rows at 250 Hz by 35 code offsets at one-sample spacing, with the code rate scaled by (1 + f_d/f_RF), and a hit decision against a noise figure converted from the coarse step.
+- Fine search of up to four candidate cells per job (the best row peaks, set by `CANDIDATES`), each over 3 Doppler rows at 250 Hz by 35 code offsets at one-sample spacing, with the code rate scaled by (1 + f_d/f_RF). The bank takes four samples a cycle, so four candidates take the time one took at one sample a cycle. The best fine figure is tested against a noise figure converted from the coarse step, and the record reports the winning candidate's rank.
 - A 32-entry job queue, a 32-entry result FIFO, a valid/ready result port, an interrupt and an abort. The fine step of one job overlaps the coarse step of the next.
-- One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them.
+- One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them. RAM inputs and the data inputs of every gated unit hold their value between transfers, checked by bound assertions.
 - Two builds: `sacq_small` (4 ms snapshot, M up to 4, one transform lane, 32 code slots) and `sacq_large` (16 ms, M up to 16, two lanes, 64 code slots).
 
 The interface, registers and arithmetic are specified in `doc/interface.rst`, the units in `doc/microarchitecture.rst`, and the register header for software is `sw/sacq_regs.h`.
