@@ -151,6 +151,16 @@ def pick_fault(seed, item):
     return faults[int.from_bytes(digest[:4], "big") % len(faults)]
 
 
+def current_line(row):
+    """File and line of a row in the current RTL, found by its text when the line has moved."""
+    path = ROOT / row["file"]
+    lines = [line.strip() for line in path.read_text().splitlines()] if path.exists() else []
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    if not matches:
+        return (row["file"], int(row["line"]))
+    return (row["file"], min(matches, key=lambda number: abs(number - int(row["line"]))))
+
+
 def read_table(path):
     if not path.exists():
         return []
@@ -183,16 +193,25 @@ def main(argv=None):
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.csv")
     parser.add_argument("--tests", type=Path, default=ROOT / "dv" / "mutants" / "unit_tests.txt")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--fill", type=int, help="with --add, draw each class up to half of this many rows")
     args = parser.parse_args(argv)
 
     existing = read_table(args.table)
     if existing and not args.add:
         raise SystemExit(f"{args.table} already holds {len(existing)} rows: a later draw only adds rows (--add)")
-    if args.count % 2:
+    if args.fill is not None and not args.add:
+        raise SystemExit("--fill tops up an existing table and needs --add")
+    total = args.count if args.fill is None else args.fill
+    if total % 2:
         raise SystemExit("the count must be even, half control and half datapath")
+    wanted = {kind: total // 2 for kind in ("control", "datapath")}
+    if args.fill is not None:
+        # rows that left the table are replaced within their own class
+        for kind in wanted:
+            wanted[kind] = max(0, wanted[kind] - sum(1 for row in existing if row["class"] == kind))
     if any(row["draw"] == str(args.seed) for row in existing):
         raise SystemExit(f"seed {args.seed} has already drawn rows of {args.table}: a new draw takes a new seed")
-    taken = {(row["file"], int(row["line"])) for row in existing}
+    taken = {current_line(row) for row in existing}
 
     pool = []
     for unit in UNITS:
@@ -210,9 +229,12 @@ def main(argv=None):
         drawn = []
         for kind in ("control", "datapath"):
             kind_pool = [item for item in pool if item["class"] == kind]
-            if len(kind_pool) < args.count // 2:
+            if len(kind_pool) < wanted[kind]:
                 raise SystemExit(f"only {len(kind_pool)} {kind} lines to draw from")
-            drawn += shuffle(kind_pool, args.count // 2, source, work)
+            if wanted[kind]:
+                drawn += shuffle(kind_pool, wanted[kind], source, work)
+    if not drawn:
+        raise SystemExit(f"{args.table} already holds its rows of each class")
     for item in drawn:
         operator, new = pick_fault(args.seed, item)
         indent = re.match(r"^\s*", new).group(0)
