@@ -72,12 +72,18 @@ def locate(lines, row):
     return min(matches, key=lambda index: abs(index - number))
 
 
-def copy_tree(target):
+def copy_tree(target, out_dir):
     listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"], cwd=ROOT, check=True,
                              capture_output=True).stdout.decode().split("\0")
+    # a build folder that is not ignored (BUILD_DIR=build_x) would otherwise be copied into every tree
+    skipped = None
+    if out_dir.is_relative_to(ROOT) and out_dir != ROOT:
+        skipped = out_dir.relative_to(ROOT).parts[0]
     if target.exists():
         shutil.rmtree(target)
     for name in filter(None, listing):
+        if skipped and Path(name).parts[0] == skipped:
+            continue
         source = ROOT / name
         if source.is_file():
             destination = target / name
@@ -176,19 +182,17 @@ def run_mutant(row, tests, dispositions, out_dir):
         result["note"] = f"now line {index + 1}"
 
     tree = work / "tree"
-    copy_tree(tree)
+    copy_tree(tree, out_dir)
     indent = re.match(r"^\s*", lines[index]).group(0)
     lines[index] = f"{indent}{row['new']}\n"
     (tree / row["file"]).write_text("".join(lines))
 
     test = tests[row["test"]]
-    start = time.monotonic()
     for command in lint_commands() + list(filter(None, [build_command(test.command)])):
         if run_command(command, tree, log, test.timeout) != 0:
             result["status"] = "build error"
             return result
     status = run_command(test.command, tree, log, test.timeout)
-    result["seconds"] = time.monotonic() - start
     if status is None:
         result["status"] = "timeout"
     elif status != 0:
@@ -236,23 +240,34 @@ def main(argv=None):
 
     args.out = args.out.resolve()
     args.out.mkdir(parents=True, exist_ok=True)
+    def timed(row):
+        start = time.monotonic()
+        result = run_mutant(row, tests, dispositions, args.out)
+        result["seconds"] = f"{time.monotonic() - start:.0f}"
+        return result
+
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, tests, dispositions, args.out), chosen))
+        results = list(pool.map(timed, chosen))
+    wall = time.monotonic() - start
 
     accepted = ("killed", "equivalent", "waived")
     with open(args.out / "results.csv", "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=("id", "unit", "test", "status", "note"), extrasaction="ignore",
+        writer = csv.DictWriter(handle, fieldnames=("id", "unit", "test", "status", "seconds", "note"),
+                                extrasaction="ignore",
                                 lineterminator="\n")
         writer.writeheader()
         writer.writerows(results)
     for result in results:
         note = f" ({result['note']})" if result["note"] else ""
-        print(f"{result['status']:<12} {result['id']:<5} {result['unit']:<14} {result['test']}{note}")
+        print(f"{result['status']:<12} {result['id']:<5} {result['seconds']:>5} s  {result['unit']:<14} "
+              f"{result['test']}{note}")
     passed = sum(1 for result in results if result["status"] in accepted)
     counts = {}
     for result in results:
         counts[result["status"]] = counts.get(result["status"], 0) + 1
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    print(f"mutants: {len(results)} run in {wall:.0f} s with {max(1, args.jobs)} at once")
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1
 
