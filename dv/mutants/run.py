@@ -213,6 +213,14 @@ def run_mutant(row, tests, dispositions, out_dir):
     return result
 
 
+def run_baseline(name, tests, tree, out_dir):
+    """The test on the tree without a fault, so a test that fails on its own is never taken for a kill."""
+    log = out_dir / "baseline" / f"{name}.log"
+    log.write_text(f"# {name} without a fault\n")
+    status = run_command(tests[name].command, tree, log, tests[name].timeout)
+    return "passed" if status == 0 else ("timeout" if status is None else "failed")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run its test.")
     parser.add_argument("ids", nargs="*", help="only these mutants")
@@ -247,9 +255,19 @@ def main(argv=None):
         return result
 
     start = time.monotonic()
+    baseline_tree = args.out / "baseline" / "tree"
+    copy_tree(baseline_tree, args.out)
+    names = sorted({row["test"] for row in chosen if row["test"] in tests})
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        waiting = {name: pool.submit(run_baseline, name, tests, baseline_tree, args.out) for name in names}
         results = list(pool.map(timed, chosen))
+        baseline = {name: future.result() for name, future in waiting.items()}
     wall = time.monotonic() - start
+
+    for result in results:
+        if result["status"] == "killed" and baseline.get(result["test"]) != "passed":
+            result["status"] = "test fails"
+            result["note"] = f"the test {baseline.get(result['test'])} without the fault too"
 
     accepted = ("killed", "equivalent", "waived")
     with open(args.out / "results.csv", "w", newline="") as handle:
@@ -258,6 +276,8 @@ def main(argv=None):
                                 lineterminator="\n")
         writer.writeheader()
         writer.writerows(results)
+    for name, status in baseline.items():
+        print(f"baseline     {name}: {status}")
     for result in results:
         note = f" ({result['note']})" if result["note"] else ""
         print(f"{result['status']:<12} {result['id']:<5} {result['seconds']:>5} s  {result['unit']:<14} "
@@ -268,8 +288,9 @@ def main(argv=None):
         counts[result["status"]] = counts.get(result["status"], 0) + 1
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     print(f"mutants: {len(results)} run in {wall:.0f} s with {max(1, args.jobs)} at once")
-    print(f"{passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) else 1
+    failed = len(results) - passed + sum(1 for status in baseline.values() if status != "passed")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
