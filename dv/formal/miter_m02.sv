@@ -189,8 +189,12 @@ module miter_m02 (
     assert (gold.u_code_nco.g_multiple[2].multiple_reg == gate.u_code_nco.g_multiple[2].multiple_reg);
     assert (gold.u_code_nco.g_multiple[3].multiple_reg == gate.u_code_nco.g_multiple[3].multiple_reg);
     assert (gold.u_code_nco.g_multiple[4].multiple_reg == gate.u_code_nco.g_multiple[4].multiple_reg);
-    assert (gold.u_code_nco.partial_low_reg == gate.u_code_nco.partial_low_reg);
-    assert (gold.u_code_nco.partial_high_reg == gate.u_code_nco.partial_high_reg);
+    assert (gold.u_code_nco.slice_0_reg == gate.u_code_nco.slice_0_reg);
+    assert (gold.u_code_nco.slice_1_reg == gate.u_code_nco.slice_1_reg);
+    assert (gold.u_code_nco.slice_2_reg == gate.u_code_nco.slice_2_reg);
+    assert (gold.u_code_nco.slice_3_reg == gate.u_code_nco.slice_3_reg);
+    assert (gold.u_code_nco.pair_low_reg == gate.u_code_nco.pair_low_reg);
+    assert (gold.u_code_nco.pair_high_reg == gate.u_code_nco.pair_high_reg);
     assert (gold.u_code_nco.total_reg == gate.u_code_nco.total_reg);
     assert (gold.u_code_nco.whole_reg == gate.u_code_nco.whole_reg);
     assert (gold.u_code_nco.frac_reg == gate.u_code_nco.frac_reg);
