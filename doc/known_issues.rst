@@ -19,4 +19,4 @@ name marks that test as an expected failure of ``make test``.
 - No assertion checks that the resampler's ``active`` output covers every cycle in which its state can change. A missing term would show in the top-level tests as a stalled or wrong frame.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests ``random_s1``, ``random_s2`` and ``random_large_s3`` abort many of their jobs: of 36 and 28 records in the two small-build runs, 16 and 23 finished normally.
-MUTANT_ITEM
+- Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``. Each mutant is built and linted in its own copy of the tree, so ``make mutants`` is the longest step of the continuous-integration run (about 21 minutes at four jobs on a loaded machine).
