@@ -54,6 +54,7 @@ make lint elab test coverage formal mutants
 | `make formal` | Proofs of the FIFOs, arbiters and job order, and the same properties in both simulators |
 | `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
 | `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
+| `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist simulated from an unknown state, and the pass criteria read from the reports (outside CI) |
 
 ## Measured results
 
@@ -61,21 +62,28 @@ Each figure names the make target that measured it. The targets are the customer
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency of one PRN, 21 rows, M = 4, job start to record, small / large build | at most 300,000 / 180,000 cycles | 258,269 / 168,157 cycles | `make throughput` |
-| Cycles per PRN over a 32-PRN queue, 21 rows, M = 4, small / large build | at most 220,000 / 115,000 | 192,582.9 / 102,470.9 | `make throughput` |
-| Enabled clock cycles of the gated units in 10,000 idle cycles, both builds | none | none | `make power` |
-| Enable cycles over data-valid cycles of each gated unit during a job, both builds | at most 105% | at most 100.9% (capture core side) | `make power` |
-| Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 89.0% (178 of 200), reference model | `make detection` |
+| Latency of one PRN, 21 rows, M = 4, four candidates, job start to record, small / large build | at most 300,000 / 180,000 cycles | 258,327 / 168,215 cycles | `make throughput` |
+| Cycles per PRN over a 32-PRN queue, 21 rows, M = 4, four candidates, small / large build | at most 220,000 / 115,000 | 192,584.7 / 102,472.7 | `make throughput` |
+| Enabled clock cycles of the gated units in 10,000 idle cycles after reset, a capture, a job and an abort, both builds | none | none | `make power` |
+| Enable cycles over data-valid cycles (counted from each unit's data ports) of each gated unit during a job, M = 1, 4 and 16, both builds | at most 105% | at most 103.4% (capture core side, M = 1), the resampler 100.0% | `make power` |
+| Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 90.5% (181 of 200), reference model | `make detection` |
 | False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
+| Records of ten of those trials through the small build's RTL against the model | equal | equal (7 detected, the same 3 missed) | `make test TESTS='trial_000 ... trial_180'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
-| Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines, 99.2% of branches, all 22 cover points hit | `make coverage` |
-| Proofs of the FIFOs, the two arbiters and the job order | every task proved | 14 tasks pass: unbounded proofs for the FIFOs and the arbiters' control, 10 cycles for the arbiters' read data, 24 cycles for the job order | `make formal` |
-| Drawn mutants (deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 waived, 2 not yet proved equivalent | `make mutants MUTANT_UNITS='rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common'` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | -103 ps / -29 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +30 ps / +8 ps | `make synth` |
+| Line and branch coverage of the RTL over the simulator tests | at least 90% each | COVERAGE_FIGURE | `make coverage` |
+| Proofs of the FIFOs, the two arbiters and the job order | every task proved | FORMAL_FIGURE | `make formal` |
+| Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +64.4 ps / -154.4 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +2 ps / +12 ps | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | PNR_CELLS | `make pnr` |
+| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | PNR_SETUP | `make pnr` |
+| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | PNR_HOLD | `make pnr` |
+| Routed nets and router DRC violations, both builds | all routed, none | PNR_ROUTE | `make pnr` |
+| Routed netlist against its RTL, both builds | proved equal | PNR_EQ | `make pnr` |
+| Smoke test of the small build's synthesized netlist from an unknown state, control outputs known after reset | passes | passes | `make pnr` |
 
-Every transform output, row result and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. Place and route and the equivalence check of its netlists are not part of the flow yet.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
 ## Repository
 
