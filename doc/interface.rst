@@ -634,7 +634,7 @@ A unit holds valid data in a cycle in which a sample, word, product or accumulat
    * - Detector
      - Inverse-frame samples at its input and the 13 cycles after each, which hold its pipeline and the row-end search up to the row result
    * - Fine bank
-     - Snapshot and code reads from the accepted request to the read data, one cycle per sample accumulated (``M x 16,368`` a job), and the cycles from the last sample to the result
+     - Snapshot and code reads from the accepted request to the read data, one cycle per four samples accumulated (``M x 4,092`` a candidate), and the cycles from a candidate's last sample to its result while no later candidate is taking samples
 
 The SRAMs sleep between jobs: a snapshot bank sleeps unless the capture is filling it or a job queued or in flight has M above its index, the code RAM sleeps unless a job reads it or an APB access needs it, and the transform, spectrum and row-buffer RAMs sleep unless a job is queued or running. ``POWER_FORCE`` keeps enables and RAMs on for debug.
 
