@@ -180,8 +180,8 @@ pnr-eq-%: FORCE
 
 # The synthesized netlist of the small build runs the smoke test of the
 # top-level testbench from unknown register values. The monitors bound into
-# RTL modules that the flat netlist lacks are left out, and tb_measure keeps
-# its package but loses its bind.
+# RTL modules that the flat netlist lacks are left out, and tb_measure and
+# tb_power keep their packages but lose their binds.
 GATES_BUILD := sacq_small
 GATES_DIR := $(PNR_DIR)/gates
 GATES_LIST := $(GATES_DIR)/tb_small_gates.f
@@ -193,13 +193,15 @@ pnr-gates: FORCE
 	@[[ -f $(GATES_NETLIST) ]] || { echo "pnr: no netlist of $(GATES_BUILD), run make pnr-synth-$(GATES_BUILD) first" >&2; exit 1; }
 	@mkdir -p $(GATES_DIR)
 	@sed '/^bind /,/^);/d' dv/tb/tb_measure.sv > $(GATES_DIR)/tb_measure.sv
+	@sed '/^bind /,/^);/d' dv/tb/tb_power.sv > $(GATES_DIR)/tb_power.sv
 	@{ sed -e 's:^-f rtl/sacq_small\.f$$:$(GATES_NETLIST):' \
 		-e '/^-f rtl\/checkers\.f$$/d' -e '/^dv\/tb\/tb_cover\.sv$$/d' \
 		-e '/^dv\/tb\/tb_fft_monitor\.sv$$/d' -e '/^dv\/tb\/tb_detector_monitor\.sv$$/d' \
+		-e 's:^dv/tb/tb_power\.sv$$:$(GATES_DIR)/tb_power.sv:' \
 		-e 's:^dv/tb/tb_measure\.sv$$:$(GATES_DIR)/tb_measure.sv\ndv/tb/tb_gate_check.sv:' dv/tb/tb_small.f; \
 		printf '%s\n' $(ASAP7_CELL_MODELS); } > $(GATES_LIST)
 	@grep -qxF '$(GATES_NETLIST)' $(GATES_LIST) && grep -qxF dv/tb/tb_gate_check.sv $(GATES_LIST) && \
-		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$' $(GATES_LIST) || \
+		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$\|^dv/tb/tb_power\.sv$$' $(GATES_LIST) || \
 		{ echo "pnr: dv/tb/tb_small.f changed shape, $(GATES_LIST) is not a netlist testbench" >&2; exit 1; }
 	@start=$$SECONDS; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) SIM_OUT=$(GATES_DIR)/sim SEED=1 \
 		POPPY_OPTIONS="-nospecify --timescale 1ps/1ps --threads $(PNR_CORES)" PLUSARGS="+test=smoke" EXPECT="tb: smoke PASSED"; \
