@@ -76,11 +76,11 @@ Each figure names the make target that measured it. The targets are the customer
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +64.4 ps / -154.4 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +2 ps / +12 ps | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | PNR_CELLS | `make pnr` |
-| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | PNR_SETUP | `make pnr` |
-| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | PNR_HOLD | `make pnr` |
-| Routed nets and router DRC violations, both builds | all routed, none | PNR_ROUTE | `make pnr` |
-| Routed netlist against its RTL, both builds | proved equal | PNR_EQ | `make pnr` |
+| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 197,840 cells, 57,208 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 312,577 cells, 190,923 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
+| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +577.7 / +1,008.5 ps (small), +323.2 / +946.0 ps (large) | `make pnr` |
+| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +58.4 / +12.7 ps (small), +45.0 / +7.4 ps (large) | `make pnr` |
+| Routed nets and router DRC violations, both builds | all routed, none | 210,260 and 332,263 nets, none unrouted, 0 violations | `make pnr` |
+| Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
 | Smoke test of the small build's synthesized netlist from an unknown state, control outputs known after reset | passes | passes | `make pnr` |
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
