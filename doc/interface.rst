@@ -177,7 +177,7 @@ One sample is taken at every rising edge of ``fe_clk``. Its value is ``v = (1 - 
 
 A capture takes ``CAPTURE_LEN`` ms, that is ``16,368 x CAPTURE_LEN`` consecutive samples, into banks 0 to ``CAPTURE_LEN - 1``. Sample ``n`` of the snapshot (``n = 0`` is the first) is sample ``i = n mod 16,368`` of bank ``n / 16,368``. A bank is filled when all its samples are written. Jobs can be queued and can run while the capture is still filling later banks.
 
-The capture ends normally after its last sample, or early on overflow, abort or a front-end reset. Overflow happens when the crossing FIFO is full when a word must be written, which cannot happen in normal operation; it sets ``ERROR_FLAGS.OVERFLOW`` and ``IRQ_STATUS.OVERFLOW``. The banks not filled by then are never filled.
+The capture ends normally after its last sample, or early on overflow, abort or a front-end reset. Overflow happens when the crossing FIFO is full when a word must be written, which cannot happen while the core clock runs at its rated frequency. It sets ``ERROR_FLAGS.OVERFLOW`` and ``IRQ_STATUS.OVERFLOW``. The banks not filled by then are never filled.
 
 Registers
 ---------
@@ -563,7 +563,27 @@ When ``PORT_ENABLE`` is 1, every hit committed to the FIFO is also copied to the
 Interrupt
 ---------
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The status bits are set by: ``RESULT``, a record committed; ``IDLE``, the last job in flight retired with the queue empty; ``CAPTURE_DONE``, a capture ended normally; ``OVERFLOW``, a capture overflowed; ``ERROR``, an ``ERROR_FLAGS`` bit set by hardware (an event, so clearing it leaves the flags as they are); ``ABORT_DONE``, an abort completed; ``SATURATION``, any ``SAT_FLAGS`` bit set.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The status bits are set by these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - ``RESULT``
+     - A record is committed
+   * - ``IDLE``
+     - The last job in flight retires with the queue empty
+   * - ``CAPTURE_DONE``
+     - A capture ends normally
+   * - ``OVERFLOW``
+     - A capture overflows
+   * - ``ERROR``
+     - Hardware sets an ``ERROR_FLAGS`` bit (an event, so clearing ``ERROR`` leaves the flags as they are)
+   * - ``ABORT_DONE``
+     - An abort completes
+   * - ``SATURATION``
+     - Any ``SAT_FLAGS`` bit is set
 
 Ordering and concurrency
 ------------------------
@@ -581,12 +601,14 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
      - The abort acts and the start is refused
    * - Push to a full queue, with invalid fields, before any capture, or during an abort
      - Refused with ``PSLVERR`` (see Job queue)
+   * - Push to a full queue in the cycle in which the head job starts
+     - Refused with ``PSLVERR``, because the queue counts as full until the cycle after the start
    * - Push while the job at the head is waiting for its banks
      - Queued behind it
    * - Configuration register written while a job runs
      - Takes effect for the next job to start
    * - Configuration register written in the cycle in which a job starts
-     - The write acts first, so the starting job uses the new value
+     - The job samples the registers before the write takes effect, so it uses the old value and the write reaches the next job
    * - Code RAM written while a job reads that slot
      - Record content unspecified, exactly one record, no hang
    * - Code RAM access while the resampler or the fine bank reads it
@@ -597,8 +619,12 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
      - The pop is refused as empty (the record is committed after the access)
    * - ``PORT_ENABLE`` cleared with a hit on offer
      - The offered hit stays until taken, later hits are not offered
+   * - ``PORT_ENABLE`` cleared in the cycle in which a hit is committed
+     - The hit is still copied to the port, because the copy uses the enable of the cycle before the write takes effect
    * - ``abort`` pin and ``CTRL.ABORT`` together
      - One abort
+   * - ``abort`` pin high when the core reset ends
+     - No abort until the pin falls and rises again
    * - Abort while an abort is in progress
      - Ignored
    * - Unmapped address

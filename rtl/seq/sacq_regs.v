@@ -383,7 +383,8 @@ module sacq_regs #(
       job_m_reg          <= {M_W{1'b0}};
       job_threshold_reg  <= {THRESHOLD_W{1'b0}};
       job_seq_reg        <= {SEQ_W{1'b0}};
-      abort_pin_reg      <= 1'b0;
+      // a pin already high when reset ends is no rising edge
+      abort_pin_reg      <= 1'b1;
     end else begin
       abort_pin_reg <= abort_pin;
       if (write_ctrl) begin
