@@ -31,7 +31,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - 40 dB-Hz, M = 4. A coarse crossing at a 2% false-alarm threshold detects only about 62%.
      - high
      - The job threshold only screens, and the fine test decides a hit with its own threshold.
-     - ``model_detection`` and ``model_false_alarm`` (``make detection``). Detection is 89.0% against the 95% target, listed in the known issues.
+     - ``model_detection`` and ``model_false_alarm`` (``make detection``). With four candidates detection is 90.5% against the 95% target, listed in the known issues.
    * - DR-05
      - Row buffer on single-port RAMs. The inverse output arrives bit-reversed, so a split on natural bit 0 puts 1,024 accesses in a row on one half.
      - medium
@@ -90,7 +90,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - FS-1
      - Four candidates by default. The fine step makes four passes over banks 0 to M-1 and refines cells other than the coarse cell, while the requirements describe one refined cell whose window is centred on the coarse cell.
      - high
-     - The single-cell search is kept as ``CANDIDATES`` = 1. The default is 4 because at 40 dB-Hz the coarse maximum is the signal in only about 94% of snapshots. The invariant now reads: each candidate's window is centred on its own cell, and rank 0 is the coarse cell.
+     - The single-cell search is kept as ``CANDIDATES`` = 1. The default is 4 because at 40 dB-Hz the coarse maximum is the signal in only about 94% of snapshots. Every candidate is a coarse cell, so the invariant holds for each of them: each candidate's window is centred on its own cell, and rank 0 is the coarse maximum.
      - The sequencer checker (every fine command's window centred on its candidate, rank 0 the best row) and ``candidates_count``
    * - FS-2
      - A row whose ``SUM`` is 0 (``POWER_SHIFT`` = 31) ties with every row, so the order has a cycle and the two builds rank five rows differently.

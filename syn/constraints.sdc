@@ -6,10 +6,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name fe_clk -period $fe_clk_period [get_ports fe_clk]
 
 # Every signal between the two domains passes a two-stage synchronizer or the
-# gray-coded pointers of the crossing FIFO, and a FIFO entry is read only after
-# the write pointer that covers it has been synchronized, so no timing relation
-# is kept between the clocks.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
+# gray-coded pointers of the crossing FIFO, and a FIFO entry or a held bus is
+# read only after the flag or pointer that covers it has been synchronized, so
+# the clocks keep no phase relation and hold is not checked between them. The
+# crossing paths are still bounded by one core period, which keeps the skew of
+# the gray-coded bits and the held buses below one synchronizer stage.
+set_max_delay -ignore_clock_latency -from [get_clocks fe_clk] -to [get_clocks clk] $clk_period
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks fe_clk] $clk_period
+set_false_path -hold -from [get_clocks fe_clk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks fe_clk]
 
 # core ports
 set clk_inputs [get_ports {
