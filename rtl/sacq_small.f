@@ -2,6 +2,7 @@
 rtl/common/sacq_async_fifo.v
 rtl/common/sacq_clock_gate.v
 rtl/common/sacq_fifo.v
+rtl/common/sacq_ram_access.v
 rtl/common/sacq_ram_sp.v
 rtl/common/sacq_reset_sync.v
 rtl/common/sacq_sync.v
