@@ -346,45 +346,30 @@ module sacq_spectrum (
       wire write_next = rst_n && sample_taken && !write_code_next &&
           (write_block_next == BANK_INDEX);
       wire read_next = signal_read_next && (read_block_next == BANK_INDEX);
-      reg ce_reg;
-      reg we_reg;
-      reg [FFT_LOG2-1:0] addr_reg;
-      reg [WORD_W-1:0] wdata_reg;
+      wire [FFT_LOG2-1:0] addr_next = write_next ? input_bin : read_addr_next;
 
       assign bank_reads[bank] = rst_n && signal_read && (read_block_reg == BANK_INDEX);
 
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          ce_reg <= 1'b0;
-        end else begin
-          ce_reg <= write_next || read_next;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (write_next) begin
-          we_reg    <= 1'b1;
-          addr_reg  <= input_bin;
-          wdata_reg <= {s_re, s_im};
-        end else if (read_next) begin
-          we_reg   <= 1'b0;
-          addr_reg <= read_addr_next;
-        end
-      end
-
-      sacq_ram_sp #(
+      /* verilator lint_off PINCONNECTEMPTY */
+      sacq_ram_access #(
           .DEPTH(FFT_N),
           .WIDTH(WORD_W)
       ) u_ram (
-          .clk  (clk),
-          .ce   (ce_reg),
-          .we   (we_reg),
-          .addr (addr_reg),
-          .wdata(wdata_reg),
-          .rdata(bank_rdata[bank*WORD_W+:WORD_W]),
-          .sleep(sleep || !bank_enable[bank]),
-          .awake(bank_awake[bank])
+          .clk      (clk),
+          .clear    (!access_open),
+          .access   (write_next || read_next),
+          .write    (write_next),
+          .addr     (addr_next),
+          .wdata    ({s_re, s_im}),
+          .rdata    (bank_rdata[bank*WORD_W+:WORD_W]),
+          .ram_ce   (),
+          .ram_we   (),
+          .ram_addr (),
+          .ram_wdata(),
+          .sleep    (sleep || !bank_enable[bank]),
+          .awake    (bank_awake[bank])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
@@ -395,43 +380,28 @@ module sacq_spectrum (
     if (HAS_CODE != 0) begin : g_code
       wire write_next = rst_n && sample_taken && write_code_next;
       wire read_next = access_open && read_run_next;
-      reg ce_reg;
-      reg we_reg;
-      reg [FFT_LOG2-1:0] addr_reg;
-      reg [WORD_W-1:0] wdata_reg;
+      wire [FFT_LOG2-1:0] addr_next = write_next ? input_bin : read_bin_next;
 
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          ce_reg <= 1'b0;
-        end else begin
-          ce_reg <= write_next || read_next;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (write_next) begin
-          we_reg    <= 1'b1;
-          addr_reg  <= input_bin;
-          wdata_reg <= {s_re, s_im};
-        end else if (read_next) begin
-          we_reg   <= 1'b0;
-          addr_reg <= read_bin_next;
-        end
-      end
-
-      sacq_ram_sp #(
+      /* verilator lint_off PINCONNECTEMPTY */
+      sacq_ram_access #(
           .DEPTH(FFT_N),
           .WIDTH(WORD_W)
       ) u_ram (
-          .clk  (clk),
-          .ce   (ce_reg),
-          .we   (we_reg),
-          .addr (addr_reg),
-          .wdata(wdata_reg),
-          .rdata(code_rdata),
-          .sleep(sleep),
-          .awake(code_awake)
+          .clk      (clk),
+          .clear    (!access_open),
+          .access   (write_next || read_next),
+          .write    (write_next),
+          .addr     (addr_next),
+          .wdata    ({s_re, s_im}),
+          .rdata    (code_rdata),
+          .ram_ce   (),
+          .ram_we   (),
+          .ram_addr (),
+          .ram_wdata(),
+          .sleep    (sleep),
+          .awake    (code_awake)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_code_input = ^{s_code_re, s_code_im};
