@@ -28,14 +28,12 @@ module sacq_row_buffer #(
   reg  [     HALVES-1:0] skid_valid_reg;
   reg  [HALF_ADDR_W-1:0] skid_addr_reg  [0:HALVES-1];
   reg  [      WIDTH-1:0] skid_data_reg  [0:HALVES-1];
-  reg  [     HALVES-1:0] ce_reg;
-  reg  [     HALVES-1:0] we_reg;
-  reg  [HALF_ADDR_W-1:0] addr_reg       [0:HALVES-1];
-  reg  [      WIDTH-1:0] wdata_reg      [0:HALVES-1];
   wire [     HALVES-1:0] half_read;
   wire [     HALVES-1:0] half_write;
   wire [     HALVES-1:0] half_skid_load;
   wire [     HALVES-1:0] half_awake;
+  wire [     HALVES-1:0] half_ce;
+  wire [     HALVES-1:0] half_we;
   wire [      WIDTH-1:0] half_rdata     [0:HALVES-1];
 
   wire request_open = rst_n & ~flush;
@@ -66,47 +64,36 @@ module sacq_row_buffer #(
       end
 
       // access registers, read first, then the skid, then a new write
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          ce_reg[half] <= 1'b0;
-        end else begin
-          ce_reg[half] <= half_read[half] | half_write[half] | skid_valid_reg[half];
-        end
-      end
+      wire access = half_read[half] | half_write[half] | (request_open & skid_valid_reg[half]);
+      wire [HALF_ADDR_W-1:0] access_addr = half_read[half] ? rd_index[INDEX_W-1:1] :
+          skid_valid_reg[half] ? skid_addr_reg[half] : wr_index[INDEX_W-1:1];
+      wire [WIDTH-1:0] access_wdata = skid_valid_reg[half] ? skid_data_reg[half] : wr_data;
 
-      always @(posedge clk) begin
-        if (half_read[half]) begin
-          we_reg[half]   <= 1'b0;
-          addr_reg[half] <= rd_index[INDEX_W-1:1];
-        end else if (request_open && skid_valid_reg[half]) begin
-          we_reg[half]    <= 1'b1;
-          addr_reg[half]  <= skid_addr_reg[half];
-          wdata_reg[half] <= skid_data_reg[half];
-        end else if (half_write[half]) begin
-          we_reg[half]    <= 1'b1;
-          addr_reg[half]  <= wr_index[INDEX_W-1:1];
-          wdata_reg[half] <= wr_data;
-        end
-      end
-
-      sacq_ram_sp #(
+      /* verilator lint_off PINCONNECTEMPTY */
+      sacq_ram_access #(
           .DEPTH(HALF_DEPTH),
           .WIDTH(WIDTH)
       ) u_ram (
-          .clk  (clk),
-          .ce   (ce_reg[half]),
-          .we   (we_reg[half]),
-          .addr (addr_reg[half]),
-          .wdata(wdata_reg[half]),
-          .rdata(half_rdata[half]),
-          .sleep(sleep),
-          .awake(half_awake[half])
+          .clk      (clk),
+          .clear    (!request_open),
+          .access   (access),
+          .write    (!half_read[half]),
+          .addr     (access_addr),
+          .wdata    (access_wdata),
+          .rdata    (half_rdata[half]),
+          .ram_ce   (half_ce[half]),
+          .ram_we   (half_we[half]),
+          .ram_addr (),
+          .ram_wdata(),
+          .sleep    (sleep),
+          .awake    (half_awake[half])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
   // read data select
-  wire read_access = |(ce_reg & ~we_reg);
+  wire read_access = |(half_ce & ~half_we);
   reg  read_pending_reg;
   reg  read_half_reg;
   reg  read_half_late_reg;
@@ -121,7 +108,7 @@ module sacq_row_buffer #(
 
   always @(posedge clk) begin
     if (read_access) begin
-      read_half_reg <= ce_reg[1] & ~we_reg[1];
+      read_half_reg <= half_ce[1] & ~half_we[1];
     end
     if (read_pending_reg) begin
       read_half_late_reg <= read_half_reg;
@@ -130,6 +117,6 @@ module sacq_row_buffer #(
 
   assign rd_data = read_half_late_reg ? half_rdata[1] : half_rdata[0];
   assign awake   = &half_awake;
-  assign busy    = |(skid_valid_reg | ce_reg);
+  assign busy    = |(skid_valid_reg | half_ce);
 
 endmodule
