@@ -286,9 +286,9 @@ bind sacq_arb sacq_arb_props #(
     .s_fin_addr  (s_fin_addr),
     .s_fin_rvalid(s_fin_rvalid),
     .s_fin_rdata (s_fin_rdata),
-    .bank_ce     (ce_reg),
-    .bank_we     (we_reg),
-    .bank_addr   (addr_reg),
-    .bank_wdata  (wdata_reg),
+    .bank_ce     (bank_ce),
+    .bank_we     (bank_we),
+    .bank_addr   (bank_addr),
+    .bank_wdata  (bank_wdata),
     .bank_rdata  (rdata)
 );

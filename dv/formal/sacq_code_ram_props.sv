@@ -234,8 +234,8 @@ bind sacq_code_ram sacq_code_ram_props #(
     .s_apb_wdata (s_apb_wdata),
     .s_apb_rvalid(s_apb_rvalid),
     .s_apb_rdata (s_apb_rdata),
-    .ram_ce      (ce_reg),
-    .ram_we      (we_reg),
-    .ram_addr    (addr_reg),
-    .ram_wdata   (wdata_reg)
+    .ram_ce      (ram_ce),
+    .ram_we      (ram_we),
+    .ram_addr    (ram_addr),
+    .ram_wdata   (ram_wdata)
 );

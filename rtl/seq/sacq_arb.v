@@ -62,11 +62,15 @@ module sacq_arb #(
   // bank access registers
   // Each bank has its own registers, loaded only with its own grant, so the
   // inputs of an idle bank hold while the other banks are accessed.
-  reg  [      BANKS-1:0] ce_reg;
-  reg  [      BANKS-1:0] we_reg;
-  reg  [BANK_ADDR_W-1:0] addr_reg  [0:BANKS-1];
-  reg  [BANK_WORD_W-1:0] wdata_reg [0:BANKS-1];
-  wire [BANK_WORD_W-1:0] rdata     [0:BANKS-1];
+  wire [BANK_WORD_W-1:0] rdata[0:BANKS-1];
+
+  // the RAM pins are read by the bound properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS-1:0] bank_ce;
+  wire [BANKS-1:0] bank_we;
+  wire [BANK_ADDR_W-1:0] bank_addr[0:BANKS-1];
+  wire [BANK_WORD_W-1:0] bank_wdata[0:BANKS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar bank;
   generate
@@ -74,41 +78,25 @@ module sacq_arb #(
       wire wr_hit = rst_n && wr_grant && (s_wr_bank == bank);
       wire crs_hit = rst_n && crs_grant && (s_crs_bank == bank);
       wire fin_hit = rst_n && fin_grant && (s_fin_bank == bank);
+      wire [BANK_ADDR_W-1:0] hit_addr = wr_hit ? s_wr_addr : crs_hit ? s_crs_addr : s_fin_addr;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          ce_reg[bank] <= 1'b0;
-        end else begin
-          ce_reg[bank] <= wr_hit || crs_hit || fin_hit;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (wr_hit) begin
-          we_reg[bank]    <= 1'b1;
-          addr_reg[bank]  <= s_wr_addr;
-          wdata_reg[bank] <= s_wr_data;
-        end else if (crs_hit) begin
-          we_reg[bank]   <= 1'b0;
-          addr_reg[bank] <= s_crs_addr;
-        end else if (fin_hit) begin
-          we_reg[bank]   <= 1'b0;
-          addr_reg[bank] <= s_fin_addr;
-        end
-      end
-
-      sacq_ram_sp #(
+      sacq_ram_access #(
           .DEPTH(BANK_WORDS),
           .WIDTH(BANK_WORD_W)
       ) ram (
-          .clk  (clk),
-          .ce   (ce_reg[bank]),
-          .we   (we_reg[bank]),
-          .addr (addr_reg[bank]),
-          .wdata(wdata_reg[bank]),
-          .rdata(rdata[bank]),
-          .sleep(sleep[bank]),
-          .awake(awake[bank])
+          .clk      (clk),
+          .clear    (!rst_n),
+          .access   (wr_hit || crs_hit || fin_hit),
+          .write    (wr_hit),
+          .addr     (hit_addr),
+          .wdata    (s_wr_data),
+          .rdata    (rdata[bank]),
+          .ram_ce   (bank_ce[bank]),
+          .ram_we   (bank_we[bank]),
+          .ram_addr (bank_addr[bank]),
+          .ram_wdata(bank_wdata[bank]),
+          .sleep    (sleep[bank]),
+          .awake    (awake[bank])
       );
     end
   endgenerate

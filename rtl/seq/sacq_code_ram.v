@@ -54,51 +54,46 @@ module sacq_code_ram #(
   assign s_apb_ready = apb_grant;
 
   // access registers
-  reg                    ce_reg;
-  reg                    we_reg;
-  reg  [     ADDR_W-1:0] addr_reg;
-  reg  [CODE_WORD_W-1:0] wdata_reg;
+  wire                   grant = rs_grant || fin_grant || apb_grant;
+  wire                   write = apb_grant && s_apb_write;
+  reg  [     ADDR_W-1:0] grant_addr;
   wire [CODE_WORD_W-1:0] rdata;
 
-  wire grant = rs_grant || fin_grant || apb_grant;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ce_reg <= 1'b0;
+  always @(*) begin
+    if (rs_grant) begin
+      grant_addr = {s_rs_slot[SLOT_W-1:0], s_rs_word};
+    end else if (fin_grant) begin
+      grant_addr = {s_fin_slot[SLOT_W-1:0], s_fin_word};
     end else begin
-      ce_reg <= grant;
+      grant_addr = {s_apb_slot[SLOT_W-1:0], s_apb_word};
     end
   end
 
-  // loaded only with a grant, so the RAM inputs hold between accesses
-  always @(posedge clk) begin
-    if (rst_n && grant) begin
-      we_reg <= apb_grant && s_apb_write;
-      if (rs_grant) begin
-        addr_reg <= {s_rs_slot[SLOT_W-1:0], s_rs_word};
-      end else if (fin_grant) begin
-        addr_reg <= {s_fin_slot[SLOT_W-1:0], s_fin_word};
-      end else begin
-        addr_reg <= {s_apb_slot[SLOT_W-1:0], s_apb_word};
-      end
-      if (apb_grant && s_apb_write) begin
-        wdata_reg <= s_apb_wdata;
-      end
-    end
-  end
+  // the RAM pins are read by the bound properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   ram_ce;
+  wire                   ram_we;
+  wire [     ADDR_W-1:0] ram_addr;
+  wire [CODE_WORD_W-1:0] ram_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  sacq_ram_sp #(
+  sacq_ram_access #(
       .DEPTH(DEPTH),
       .WIDTH(CODE_WORD_W)
   ) ram (
-      .clk  (clk),
-      .ce   (ce_reg),
-      .we   (we_reg),
-      .addr (addr_reg),
-      .wdata(wdata_reg),
-      .rdata(rdata),
-      .sleep(sleep),
-      .awake(awake)
+      .clk      (clk),
+      .clear    (!rst_n),
+      .access   (rst_n && grant),
+      .write    (write),
+      .addr     (grant_addr),
+      .wdata    (s_apb_wdata),
+      .rdata    (rdata),
+      .ram_ce   (ram_ce),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
+      .ram_wdata(ram_wdata),
+      .sleep    (sleep),
+      .awake    (awake)
   );
 
   // read return, three cycles after the grant
