@@ -61,7 +61,7 @@ Conventions
 
 Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion. A unit with RAMs has a ``sleep`` input and an ``awake`` output, and must not be given work while ``awake`` is low. Descriptors (``m_tag``, ``m_inverse``, ``m_schedule``) are valid with every sample of a frame.
 
-Operands are held while they carry nothing. The address, data and enable inputs of every RAM and the data inputs of the gated units keep their value in every cycle without a transfer on them, so idle logic and idle RAM pins do not toggle. A value may change only in a cycle that carries a transfer, and it then stays until the next one. A sender meets it by loading its output registers only with a transfer, and a RAM user by giving each RAM its own access registers, loaded only for that RAM's accesses, so that RAMs never share a moving address or data register.
+Operands are held while they carry nothing. The address, data and enable inputs of every RAM and the data inputs of the gated units keep their value in every cycle without a transfer on them, so idle logic and idle RAM pins do not toggle. A value may change only in a cycle that carries a transfer, and it then stays until the next one. A sender meets it by loading its output registers only with a transfer, and a RAM user by giving each RAM its own access registers (``sacq_ram_access``, described under Memories), so that RAMs never share a moving address or data register.
 
 .. list-table::
    :header-rows: 1
@@ -407,6 +407,47 @@ Memories
      - 1,024, 512 and 256 words as double-width single-port RAMs, the rest in flops
 
 Every RAM sits behind ``sacq_ram_sp``, which keeps arrays of up to 4,096 bits in flops, maps larger ones onto the ASAP7 fakeram macros, registers the read data (read latency 2), and has a retention sleep input with a wake-up delay. A single macro takes the held inputs as they are. Where the array is tiled, the inputs of a tile are forced to zero while the held address selects another tile.
+
+The spectrum unit, the row buffer, the bank arbiter and the code RAM reach each of their RAMs through ``sacq_ram_access``, which holds the access registers in front of one ``sacq_ram_sp``. The user presents an access with ``access``, ``write``, ``addr`` and ``wdata``, and the registers apply it to the RAM in the next cycle, so read data returns three cycles after the access was presented. The RAM enable follows ``access`` and is cleared while ``clear`` is high. The write enable and the address load only with an access, and the write data only with a write. These three registers have no reset, so the RAM pins hold between accesses and through a reset, and an access presented in the cycle before ``clear`` rises still completes. ``clear`` does not stop a load, so every user keeps ``access`` low while its own ``clear`` is high. The transform delay lines drive their RAMs directly, because they hold the inputs of the last access without a register stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Function
+   * - ``clear``
+     - in
+     - clears the RAM enable register
+   * - ``access``, ``write``
+     - in
+     - an access in the next cycle, and whether it writes
+   * - ``addr``, ``wdata``
+     - in
+     - address and write data of that access
+   * - ``rdata``
+     - out
+     - read data of ``sacq_ram_sp``
+   * - ``ram_ce``, ``ram_we``, ``ram_addr``, ``ram_wdata``
+     - out
+     - the registered RAM inputs, for the user's own logic and bound properties
+   * - ``sleep``, ``awake``
+     - in, out
+     - as on ``sacq_ram_sp``
+
+.. list-table::
+   :header-rows: 1
+
+   * - User
+     - ``clear``
+   * - Signal and code spectra (``sacq_spectrum``)
+     - reset or flush
+   * - Row buffer halves (``sacq_row_buffer``)
+     - reset or flush
+   * - Snapshot banks (``sacq_arb``)
+     - reset
+   * - Code RAM (``sacq_code_ram``)
+     - reset
 
 Budgets
 -------
