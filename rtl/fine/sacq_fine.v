@@ -33,7 +33,6 @@ module sacq_fine (
   `include "sacq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SLOT_W = 6;
   localparam BANK_W = 4;
   localparam WORD_INDEX_W = 5;
   localparam FINE_ROW_W = 2;
@@ -51,7 +50,7 @@ module sacq_fine (
   output wire busy;
   input wire s_cmd_valid;
   output wire s_cmd_ready;
-  input wire [SLOT_W-1:0] s_cmd_slot;
+  input wire [CODE_SLOT_W-1:0] s_cmd_slot;
   input wire [M_W-1:0] s_cmd_m;
   input wire [CODE_PHASE_SAMPLE_W-1:0] s_cmd_start;
   input wire [DOPPLER_W-1:0] s_cmd_doppler;
@@ -69,7 +68,7 @@ module sacq_fine (
   input wire [BANK_WORD_W-1:0] s_snap_rdata;
   output wire m_code_valid;
   input wire m_code_ready;
-  output wire [SLOT_W-1:0] m_code_slot;
+  output wire [CODE_SLOT_W-1:0] m_code_slot;
   output wire [WORD_INDEX_W-1:0] m_code_word;
   input wire s_code_rvalid;
   input wire [CODE_WORD_W-1:0] s_code_rdata;
@@ -106,7 +105,7 @@ module sacq_fine (
   wire                     fetch_busy = code_busy | samples_busy;
   wire                     command_accept = s_cmd_valid & s_cmd_ready;
 
-  reg  [       SLOT_W-1:0] slot_reg;
+  reg  [CODE_SLOT_W-1:0] slot_reg;
   reg  [          M_W-1:0] banks_reg;
   reg  [CODE_PHASE_SAMPLE_W-1:0] start_reg;
   reg  [    DOPPLER_W-1:0] doppler_reg;
@@ -206,7 +205,7 @@ module sacq_fine (
       .FRAC_W      (CODE_PHASE_FRAC_W),
       .CHIP_W      (CHIP_W),
       .CHIPS       (CODE_CHIPS),
-      .SLOT_W      (SLOT_W),
+      .SLOT_W      (CODE_SLOT_W),
       .WORD_W      (CODE_WORD_W),
       .WORD_INDEX_W(WORD_INDEX_W),
       .RATE_NOMINAL(CODE_RATE_NOMINAL),

@@ -85,11 +85,21 @@ localparam integer NOISE_BASE_SHIFT = 62;
 // job entry and results
 localparam integer PRN_W = 8;
 localparam integer SEQ_W = 8;
+localparam integer CODE_SLOT_W = 6;
 localparam integer DOPPLER_W = 16;
 localparam integer CENTER_W = 8;
 localparam integer CODE_PHASE_SAMPLE_W = 14;
 localparam integer FIGURE_W = 32;
 localparam integer M_W = 5;
+localparam integer RECORD_WORD_W = 32;
+localparam integer RECORD_WORDS = 4;
+localparam integer FULL_RECORD_W = RECORD_WORDS * RECORD_WORD_W;
+
+// sequencer
+localparam integer BLOCK_INDEX_W = 4;
+localparam integer BIN_ROTATION_W = 4;
+localparam integer NOISE_EXPONENT_W = 8;
+localparam integer HANDOFF_LEVEL_W = 2;
 
 // record kinds
 localparam [1:0] KIND_HIT = 2'd0;

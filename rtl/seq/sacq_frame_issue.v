@@ -71,12 +71,6 @@ module sacq_frame_issue (
   `include "sacq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BLOCK_W = 4;
-  localparam integer ROTATION_W = 4;
-  localparam integer SLOT_W = 6;
-  localparam integer EXPONENT_W = 8;
-  localparam integer LEVEL_W = 2;
-
   input wire clk;
   input wire rst_n;
 
@@ -85,7 +79,7 @@ module sacq_frame_issue (
   output wire s_job_ready;
   input wire [SEQ_W-1:0] s_job_seq;
   input wire [PRN_W-1:0] s_job_prn;
-  input wire [SLOT_W-1:0] s_job_slot;
+  input wire [CODE_SLOT_W-1:0] s_job_slot;
   input wire [CENTER_W-1:0] s_job_center;
   input wire [ROW_INDEX_W-1:0] s_job_rows;
   input wire [M_W-1:0] s_job_m;
@@ -108,7 +102,7 @@ module sacq_frame_issue (
   input wire stop;
   input wire aborting;
   input wire handoff_take;
-  output wire [LEVEL_W-1:0] handoff_level;
+  output wire [HANDOFF_LEVEL_W-1:0] handoff_level;
   output wire idle;
 
   // job allocation
@@ -118,21 +112,21 @@ module sacq_frame_issue (
   output wire alloc_parity;
   output wire [SEQ_W-1:0] alloc_seq;
   output wire [PRN_W-1:0] alloc_prn;
-  output wire [SLOT_W-1:0] alloc_slot;
+  output wire [CODE_SLOT_W-1:0] alloc_slot;
   output wire [CENTER_W-1:0] alloc_center;
   output wire [ROW_INDEX_W-1:0] alloc_rows;
   output wire [M_W-1:0] alloc_m;
   output wire [THRESHOLD_W-1:0] alloc_threshold;
   output wire [NCO_W-1:0] alloc_if_step;
-  output wire [EXPONENT_W-1:0] alloc_noise_exponent;
+  output wire [NOISE_EXPONENT_W-1:0] alloc_noise_exponent;
   output wire [THRESHOLD_W-1:0] alloc_fine_threshold;
 
   // resampler
   output wire m_rs_cmd_valid;
   input wire m_rs_cmd_ready;
   output wire m_rs_cmd_code;
-  output wire [SLOT_W-1:0] m_rs_cmd_slot;
-  output wire [BLOCK_W-1:0] m_rs_cmd_block;
+  output wire [CODE_SLOT_W-1:0] m_rs_cmd_slot;
+  output wire [BLOCK_INDEX_W-1:0] m_rs_cmd_block;
   output wire [NCO_W-1:0] m_rs_cmd_step_a;
   output wire [NCO_W-1:0] m_rs_cmd_step_b;
   input wire rs_frame_ready;
@@ -147,8 +141,8 @@ module sacq_frame_issue (
   output wire sp_clear_code;
   output wire sp_frame_start;
   output wire [LANES-1:0] sp_frame_active;
-  output wire [BLOCK_W-1:0] sp_frame_block;
-  output wire [LANES*ROTATION_W-1:0] sp_frame_rotation;
+  output wire [BLOCK_INDEX_W-1:0] sp_frame_block;
+  output wire [LANES*BIN_ROTATION_W-1:0] sp_frame_rotation;
   output wire [SHIFT_W-1:0] sp_frame_prod_shift;
   output wire [LANES*TAG_W-1:0] sp_frame_tag;
   output wire [SCHEDULE_W-1:0] sp_frame_schedule;
@@ -173,13 +167,13 @@ module sacq_frame_issue (
   localparam [ROW_INDEX_W-1:0] ROW_MIDDLE = ROW_CENTER[ROW_INDEX_W-1:0];
   localparam [ROW_INDEX_W-1:0] ROW_STEP = 2;
   localparam integer ROTATION_OFFSET_VALUE = ROW_CENTER / 2;
-  localparam [ROTATION_W-1:0] ROTATION_OFFSET = ROTATION_OFFSET_VALUE[ROTATION_W-1:0];
+  localparam [BIN_ROTATION_W-1:0] ROTATION_OFFSET = ROTATION_OFFSET_VALUE[BIN_ROTATION_W-1:0];
   localparam [NCO_W-1:0] SET_B_OFFSET = 2 * DOPPLER_STEP_250HZ;
-  localparam [EXPONENT_W-1:0] NOISE_EXPONENT_BASE = NOISE_BASE_SHIFT[EXPONENT_W-1:0];
+  localparam [NOISE_EXPONENT_W-1:0] NOISE_EXPONENT_BASE = NOISE_BASE_SHIFT[NOISE_EXPONENT_W-1:0];
 
   localparam integer SETTLE_W = 2;
   localparam [SETTLE_W-1:0] SETTLED = {SETTLE_W{1'b1}};
-  localparam [LEVEL_W-1:0] HANDOFF_FULL = 2'd2;
+  localparam [HANDOFF_LEVEL_W-1:0] HANDOFF_FULL = 2'd2;
 
   // job flow states
   localparam integer STATE_W = 3;
@@ -190,48 +184,48 @@ module sacq_frame_issue (
   localparam [STATE_W-1:0] STATE_FORWARD = 3'd4;
   localparam [STATE_W-1:0] STATE_INVERSE = 3'd5;
 
-  reg     [    STATE_W-1:0] state_reg;
-  reg     [    STATE_W-1:0] state_next;
+  reg     [         STATE_W-1:0] state_reg;
+  reg     [         STATE_W-1:0] state_next;
 
   // job and configuration sampled at start
-  reg     [      SEQ_W-1:0] job_seq_reg;
-  reg     [      PRN_W-1:0] job_prn_reg;
-  reg     [     SLOT_W-1:0] job_slot_reg;
-  reg     [   CENTER_W-1:0] job_center_reg;
-  reg     [ROW_INDEX_W-1:0] job_rows_reg;
-  reg     [        M_W-1:0] job_m_reg;
-  reg     [THRESHOLD_W-1:0] job_threshold_reg;
-  reg                       job_capture_error_reg;
-  reg                       job_entry_reg;
-  reg                       job_parity_reg;
-  reg     [      NCO_W-1:0] if_step_reg;
-  reg     [ SCHEDULE_W-1:0] scale_code_reg;
-  reg     [ SCHEDULE_W-1:0] scale_signal_reg;
-  reg     [ SCHEDULE_W-1:0] scale_inverse_reg;
-  reg     [    SHIFT_W-1:0] prod_shift_reg;
-  reg     [    SHIFT_W-1:0] power_shift_reg;
-  reg     [THRESHOLD_W-1:0] fine_threshold_reg;
+  reg     [           SEQ_W-1:0] job_seq_reg;
+  reg     [           PRN_W-1:0] job_prn_reg;
+  reg     [     CODE_SLOT_W-1:0] job_slot_reg;
+  reg     [        CENTER_W-1:0] job_center_reg;
+  reg     [     ROW_INDEX_W-1:0] job_rows_reg;
+  reg     [             M_W-1:0] job_m_reg;
+  reg     [     THRESHOLD_W-1:0] job_threshold_reg;
+  reg                            job_capture_error_reg;
+  reg                            job_entry_reg;
+  reg                            job_parity_reg;
+  reg     [           NCO_W-1:0] if_step_reg;
+  reg     [      SCHEDULE_W-1:0] scale_code_reg;
+  reg     [      SCHEDULE_W-1:0] scale_signal_reg;
+  reg     [      SCHEDULE_W-1:0] scale_inverse_reg;
+  reg     [         SHIFT_W-1:0] prod_shift_reg;
+  reg     [         SHIFT_W-1:0] power_shift_reg;
+  reg     [     THRESHOLD_W-1:0] fine_threshold_reg;
 
   // derived at setup
-  reg     [      NCO_W-1:0] step_a_reg;
-  reg     [  COUNT_T_W-1:0] count_t_reg;
-  reg     [ EXPONENT_W-1:0] noise_exponent_reg;
-  reg     [ROW_INDEX_W-1:0] row_low_reg;
-  reg     [ROW_INDEX_W-1:0] row_high_reg;
-  reg     [ROW_INDEX_W-1:0] a_last_reg;
-  reg     [ROW_INDEX_W-1:0] b_last_reg;
-  reg                       has_b_reg;
-  reg                       alloc_valid_reg;
+  reg     [           NCO_W-1:0] step_a_reg;
+  reg     [       COUNT_T_W-1:0] count_t_reg;
+  reg     [NOISE_EXPONENT_W-1:0] noise_exponent_reg;
+  reg     [     ROW_INDEX_W-1:0] row_low_reg;
+  reg     [     ROW_INDEX_W-1:0] row_high_reg;
+  reg     [     ROW_INDEX_W-1:0] a_last_reg;
+  reg     [     ROW_INDEX_W-1:0] b_last_reg;
+  reg                            has_b_reg;
+  reg                            alloc_valid_reg;
 
   // job start
-  reg                       banks_ok_reg;
-  reg                       capture_error_ok_reg;
-  reg     [   SETTLE_W-1:0] stopped_count_reg;
-  reg     [    LEVEL_W-1:0] level_reg;
-  reg                       alloc_pointer_reg;
-  reg                       parity_reg;
-  reg     [      BANKS-1:0] need_mask;
-  integer                   bank;
+  reg                            banks_ok_reg;
+  reg                            capture_error_ok_reg;
+  reg     [        SETTLE_W-1:0] stopped_count_reg;
+  reg     [ HANDOFF_LEVEL_W-1:0] level_reg;
+  reg                            alloc_pointer_reg;
+  reg                            parity_reg;
+  reg     [           BANKS-1:0] need_mask;
+  integer                        bank;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
@@ -284,7 +278,7 @@ module sacq_frame_issue (
   // handoff reservation
   always @(posedge clk) begin
     if (!rst_n) begin
-      level_reg         <= {LEVEL_W{1'b0}};
+      level_reg         <= {HANDOFF_LEVEL_W{1'b0}};
       alloc_pointer_reg <= 1'b0;
       parity_reg        <= 1'b0;
     end else begin
@@ -371,7 +365,7 @@ module sacq_frame_issue (
   always @(posedge clk) begin
     if (state_reg == STATE_ALLOCATE) begin
       noise_exponent_reg <= {count_t_reg, 1'b0} +
-          {{(EXPONENT_W - SHIFT_W) {1'b0}}, power_shift_reg} - NOISE_EXPONENT_BASE;
+          {{(NOISE_EXPONENT_W - SHIFT_W) {1'b0}}, power_shift_reg} - NOISE_EXPONENT_BASE;
       a_last_reg <= row_high_reg[0] ? row_high_reg - 1'b1 : row_high_reg;
       b_last_reg <= row_high_reg[0] ? row_high_reg : row_high_reg - 1'b1;
       has_b_reg <= (rows_minus_one != {ROW_INDEX_W{1'b0}});
@@ -387,20 +381,20 @@ module sacq_frame_issue (
   end
 
   // frame walk
-  reg  [    BLOCK_W-1:0] block_reg;
-  reg                    set_b_reg;
-  reg  [ROW_INDEX_W-1:0] row_a_reg;
-  reg  [ROW_INDEX_W-1:0] row_b_reg;
-  wire [    BLOCK_W-1:0] block_last = job_m_reg[BLOCK_W-1:0] - 1'b1;
-  wire                   block_end = (block_reg == block_last);
-  wire                   row_a_active = (row_a_reg <= a_last_reg);
-  wire                   row_b_active = has_b_reg && (row_b_reg <= b_last_reg);
-  wire                   row_a_last = (row_a_reg == a_last_reg);
-  wire                   row_b_last = (row_b_reg == b_last_reg);
-  wire [ROW_INDEX_W-1:0] row_a_step = row_a_reg + ROW_STEP;
-  wire [ROW_INDEX_W-1:0] row_b_step = row_b_reg + ROW_STEP;
-  wire                   round_end;
-  wire                   job_end;
+  reg  [BLOCK_INDEX_W-1:0] block_reg;
+  reg                      set_b_reg;
+  reg  [  ROW_INDEX_W-1:0] row_a_reg;
+  reg  [  ROW_INDEX_W-1:0] row_b_reg;
+  wire [BLOCK_INDEX_W-1:0] block_last = job_m_reg[BLOCK_INDEX_W-1:0] - 1'b1;
+  wire                     block_end = (block_reg == block_last);
+  wire                     row_a_active = (row_a_reg <= a_last_reg);
+  wire                     row_b_active = has_b_reg && (row_b_reg <= b_last_reg);
+  wire                     row_a_last = (row_a_reg == a_last_reg);
+  wire                     row_b_last = (row_b_reg == b_last_reg);
+  wire [  ROW_INDEX_W-1:0] row_a_step = row_a_reg + ROW_STEP;
+  wire [  ROW_INDEX_W-1:0] row_b_step = row_b_reg + ROW_STEP;
+  wire                     round_end;
+  wire                     job_end;
 
   generate
     if (LANES == 2) begin : g_round_two
@@ -507,14 +501,14 @@ module sacq_frame_issue (
 
   always @(posedge clk) begin
     if (state_reg == STATE_ALLOCATE) begin
-      block_reg <= {BLOCK_W{1'b0}};
+      block_reg <= {BLOCK_INDEX_W{1'b0}};
       set_b_reg <= 1'b0;
       row_a_reg <= row_low_reg[0] ? row_low_reg + 1'b1 : row_low_reg;
       row_b_reg <= row_low_reg[0] ? row_low_reg : row_low_reg + 1'b1;
     end else if (rs_go && (state_reg == STATE_FORWARD)) begin
-      block_reg <= block_end ? {BLOCK_W{1'b0}} : block_reg + 1'b1;
+      block_reg <= block_end ? {BLOCK_INDEX_W{1'b0}} : block_reg + 1'b1;
     end else if (sp_go) begin
-      block_reg <= block_end ? {BLOCK_W{1'b0}} : block_reg + 1'b1;
+      block_reg <= block_end ? {BLOCK_INDEX_W{1'b0}} : block_reg + 1'b1;
       if (block_end) begin
         if (LANES == 2 || !set_b_reg) begin
           row_a_reg <= row_a_step;
@@ -534,18 +528,18 @@ module sacq_frame_issue (
   // can fill its buffer while the transform is still busy. The command
   // fields change only when a new command is offered, so the resampler's
   // inputs stay still between commands.
-  reg                cmd_valid_reg;
-  reg                cmd_code_reg;
-  reg                cmd_set_b_reg;
-  reg  [BLOCK_W-1:0] cmd_block_reg;
-  reg  [ SLOT_W-1:0] cmd_slot_reg;
-  reg  [  NCO_W-1:0] cmd_step_a_reg;
-  reg  [  NCO_W-1:0] cmd_step_b_reg;
-  wire               cmd_load = (state_reg == STATE_ALLOCATE) && !job_capture_error_reg && !stop;
-  wire               cmd_accept = cmd_valid_reg && m_rs_cmd_ready;
-  wire               cmd_block_end = (cmd_block_reg == block_last);
-  wire               cmd_pass_end = cmd_accept && !cmd_code_reg && cmd_block_end;
-  wire               set_b_next = (LANES == 1) && has_b_reg && !cmd_set_b_reg;
+  reg cmd_valid_reg;
+  reg cmd_code_reg;
+  reg cmd_set_b_reg;
+  reg [BLOCK_INDEX_W-1:0] cmd_block_reg;
+  reg [CODE_SLOT_W-1:0] cmd_slot_reg;
+  reg [NCO_W-1:0] cmd_step_a_reg;
+  reg [NCO_W-1:0] cmd_step_b_reg;
+  wire cmd_load = (state_reg == STATE_ALLOCATE) && !job_capture_error_reg && !stop;
+  wire cmd_accept = cmd_valid_reg && m_rs_cmd_ready;
+  wire cmd_block_end = (cmd_block_reg == block_last);
+  wire cmd_pass_end = cmd_accept && !cmd_code_reg && cmd_block_end;
+  wire set_b_next = (LANES == 1) && has_b_reg && !cmd_set_b_reg;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -561,14 +555,14 @@ module sacq_frame_issue (
     if (!rst_n) begin
       cmd_code_reg   <= 1'b0;
       cmd_set_b_reg  <= 1'b0;
-      cmd_block_reg  <= {BLOCK_W{1'b0}};
-      cmd_slot_reg   <= {SLOT_W{1'b0}};
+      cmd_block_reg  <= {BLOCK_INDEX_W{1'b0}};
+      cmd_slot_reg   <= {CODE_SLOT_W{1'b0}};
       cmd_step_a_reg <= {NCO_W{1'b0}};
       cmd_step_b_reg <= {NCO_W{1'b0}};
     end else if (cmd_load) begin
       cmd_code_reg   <= 1'b1;
       cmd_set_b_reg  <= 1'b0;
-      cmd_block_reg  <= {BLOCK_W{1'b0}};
+      cmd_block_reg  <= {BLOCK_INDEX_W{1'b0}};
       cmd_slot_reg   <= job_slot_reg;
       cmd_step_a_reg <= step_a_reg;
       cmd_step_b_reg <= step_a_reg + SET_B_OFFSET;
@@ -576,7 +570,7 @@ module sacq_frame_issue (
       cmd_code_reg <= 1'b0;
       if (cmd_pass_end && set_b_next) begin
         cmd_set_b_reg  <= 1'b1;
-        cmd_block_reg  <= {BLOCK_W{1'b0}};
+        cmd_block_reg  <= {BLOCK_INDEX_W{1'b0}};
         cmd_step_a_reg <= cmd_step_b_reg;
       end else if (!cmd_code_reg && !cmd_block_end) begin
         cmd_block_reg <= cmd_block_reg + 1'b1;
@@ -601,7 +595,7 @@ module sacq_frame_issue (
   // frame descriptors
   function [TAG_W-1:0] frame_tag;
     input [1:0] frame_type;
-    input [BLOCK_W-1:0] block;
+    input [BLOCK_INDEX_W-1:0] block;
     input [ROW_INDEX_W-1:0] row;
     input last_block;
     input last_row;
@@ -610,7 +604,7 @@ module sacq_frame_issue (
     begin
       frame_tag = {TAG_W{1'b0}};
       frame_tag[TAG_TYPE_LSB+:2] = frame_type;
-      frame_tag[TAG_BLOCK_LSB+:BLOCK_W] = block;
+      frame_tag[TAG_BLOCK_LSB+:BLOCK_INDEX_W] = block;
       frame_tag[TAG_ROW_LSB+:ROW_INDEX_W] = row;
       frame_tag[TAG_LAST_BLOCK] = last_block;
       frame_tag[TAG_LAST_ROW] = last_row;
@@ -620,7 +614,7 @@ module sacq_frame_issue (
   endfunction
 
   // r = d/2 for set A and (d-1)/2 for set B are both (d+10)/2 - 5
-  function [ROTATION_W-1:0] rotation;
+  function [BIN_ROTATION_W-1:0] rotation;
     input [ROW_INDEX_W-2:0] half_row;
     begin
       rotation = half_row - ROTATION_OFFSET;
@@ -629,7 +623,7 @@ module sacq_frame_issue (
 
   wire forward_frame = (state_reg == STATE_FORWARD);
   wire [1:0] rs_type = forward_frame ? FRAME_SIGNAL : FRAME_CODE;
-  wire [BLOCK_W-1:0] rs_block = forward_frame ? block_reg : {BLOCK_W{1'b0}};
+  wire [BLOCK_INDEX_W-1:0] rs_block = forward_frame ? block_reg : {BLOCK_INDEX_W{1'b0}};
   wire rs_last_block = forward_frame && block_end;
   wire [TAG_W-1:0] rs_tag = frame_tag(
       rs_type, rs_block, {ROW_INDEX_W{1'b0}}, rs_last_block, 1'b0, power_shift_reg, job_parity_reg
@@ -669,19 +663,19 @@ module sacq_frame_issue (
     end
   endgenerate
 
-  reg                        rs_start_reg;
-  reg                        rs_active_b_reg;
-  reg [           TAG_W-1:0] rs_tag_reg;
-  reg [      SCHEDULE_W-1:0] rs_schedule_reg;
-  reg                        sp_start_reg;
-  reg [           LANES-1:0] sp_active_reg;
-  reg [         BLOCK_W-1:0] sp_block_reg;
-  reg [LANES*ROTATION_W-1:0] sp_rotation_reg;
-  reg [         SHIFT_W-1:0] sp_prod_shift_reg;
-  reg [     LANES*TAG_W-1:0] sp_tag_reg;
-  reg [      SCHEDULE_W-1:0] sp_schedule_reg;
-  reg [     LANES*BANKS-1:0] clear_bank_reg;
-  reg                        clear_code_reg;
+  reg                            rs_start_reg;
+  reg                            rs_active_b_reg;
+  reg [               TAG_W-1:0] rs_tag_reg;
+  reg [          SCHEDULE_W-1:0] rs_schedule_reg;
+  reg                            sp_start_reg;
+  reg [               LANES-1:0] sp_active_reg;
+  reg [       BLOCK_INDEX_W-1:0] sp_block_reg;
+  reg [LANES*BIN_ROTATION_W-1:0] sp_rotation_reg;
+  reg [             SHIFT_W-1:0] sp_prod_shift_reg;
+  reg [         LANES*TAG_W-1:0] sp_tag_reg;
+  reg [          SCHEDULE_W-1:0] sp_schedule_reg;
+  reg [         LANES*BANKS-1:0] clear_bank_reg;
+  reg                            clear_code_reg;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -690,8 +684,8 @@ module sacq_frame_issue (
       clear_bank_reg <= {(LANES * BANKS) {1'b0}};
       clear_code_reg <= 1'b0;
     end else begin
-      rs_start_reg <= rs_go;
-      sp_start_reg <= sp_go;
+      rs_start_reg   <= rs_go;
+      sp_start_reg   <= sp_go;
       clear_bank_reg <= (rs_go && forward_frame) ? forward_clear : {(LANES * BANKS) {1'b0}};
       clear_code_reg <= rs_go && !forward_frame;
     end
@@ -715,10 +709,12 @@ module sacq_frame_issue (
       sp_block_reg <= block_reg;
       sp_prod_shift_reg <= prod_shift_reg;
       sp_schedule_reg <= scale_inverse_reg;
-      sp_rotation_reg[0+:ROTATION_W] <= rotation(lane0_row[ROW_INDEX_W-1:1]);
+      sp_rotation_reg[0+:BIN_ROTATION_W] <= rotation(lane0_row[ROW_INDEX_W-1:1]);
       sp_tag_reg[0+:TAG_W] <= lane0_tag;
       if (LANES == 2) begin
-        sp_rotation_reg[(LANES-1)*ROTATION_W+:ROTATION_W] <= rotation(row_b_reg[ROW_INDEX_W-1:1]);
+        sp_rotation_reg[(LANES-1)*BIN_ROTATION_W+:BIN_ROTATION_W] <= rotation(
+            row_b_reg[ROW_INDEX_W-1:1]
+        );
         sp_tag_reg[(LANES-1)*TAG_W+:TAG_W] <= lane1_tag;
       end
     end

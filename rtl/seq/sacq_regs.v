@@ -95,8 +95,7 @@ module sacq_regs #(
   `include "sacq_defs.vh"
 
   localparam integer VERSION = 2;
-  localparam integer JOB_W = SEQ_W + PRN_W + 6 + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
-  localparam integer RECORD_W = 4 * FIGURE_W;
+  localparam integer JOB_W = SEQ_W + PRN_W + CODE_SLOT_W + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
   localparam integer JOB_LEVEL_W = $clog2(JOB_DEPTH + 1);
   localparam integer RESULT_LEVEL_W = $clog2(RESULT_DEPTH + 1);
   localparam integer IRQ_W = 7;
@@ -167,7 +166,7 @@ module sacq_regs #(
   reg [ERROR_FLAG_W-1:0] error_flags_reg;
   reg [6:0] power_force_reg;
   reg [3:0] awake_force_reg;
-  reg [5:0] job_slot_reg;
+  reg [CODE_SLOT_W-1:0] job_slot_reg;
   reg [PRN_W-1:0] job_prn_reg;
   reg [CENTER_W-1:0] job_center_reg;
   reg [ROW_INDEX_W-1:0] job_rows_reg;
@@ -187,7 +186,7 @@ module sacq_regs #(
   wire [JOB_W-1:0] job_head;
   wire result_valid;
   wire result_push_ready;
-  wire [RECORD_W-1:0] result_head;
+  wire [FULL_RECORD_W-1:0] result_head;
   wire [RESULT_LEVEL_W-1:0] result_level;
 
   // decoded writes
@@ -558,7 +557,7 @@ module sacq_regs #(
 
   // result FIFO
   sacq_fifo #(
-      .WIDTH(RECORD_W),
+      .WIDTH(FULL_RECORD_W),
       .DEPTH(RESULT_DEPTH)
   ) result_fifo (
       .clk    (clk),

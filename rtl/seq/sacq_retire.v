@@ -62,10 +62,7 @@ module sacq_retire (
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
   localparam integer LIST_START_W = FINE_CANDIDATES * CODE_PHASE_SAMPLE_W;
   localparam integer LIST_DOPPLER_W = FINE_CANDIDATES * DOPPLER_W;
-  localparam integer SLOT_W = 6;
-  localparam integer EXPONENT_W = 8;
   localparam integer FINE_ROW_W = 2;
-  localparam integer RECORD_W = 32;
   localparam integer NOISE_A_W = FINE_SUM_W;
   localparam integer NOISE_B_W = NOISE_K_W;
   localparam integer NOISE_PRODUCT_W = NOISE_A_W + NOISE_B_W;
@@ -81,7 +78,7 @@ module sacq_retire (
   localparam integer FLUSH_COUNT_W = 5;
 
   localparam [NOISE_B_W-1:0] NOISE_CONSTANT = NOISE_K[NOISE_B_W-1:0];
-  localparam [EXPONENT_W-1:0] SHIFT_LIMIT_VALUE = SHIFT_LIMIT[EXPONENT_W-1:0];
+  localparam [NOISE_EXPONENT_W-1:0] SHIFT_LIMIT_VALUE = SHIFT_LIMIT[NOISE_EXPONENT_W-1:0];
   localparam [FINE_SUM_W-1:0] NOISE_MAX = {FINE_SUM_W{1'b1}};
   localparam [FIGURE_W-1:0] FIGURE_MAX = {FIGURE_W{1'b1}};
   localparam [CODE_PHASE_SAMPLE_W-1:0] PHASE_WRAP = SAMPLES_PER_MS[CODE_PHASE_SAMPLE_W-1:0];
@@ -127,10 +124,10 @@ module sacq_retire (
   input wire alloc_capture_error;
   input wire [SEQ_W-1:0] alloc_seq;
   input wire [PRN_W-1:0] alloc_prn;
-  input wire [SLOT_W-1:0] alloc_slot;
+  input wire [CODE_SLOT_W-1:0] alloc_slot;
   input wire [M_W-1:0] alloc_m;
   input wire [NCO_W-1:0] alloc_if_step;
-  input wire [EXPONENT_W-1:0] alloc_noise_exponent;
+  input wire [NOISE_EXPONENT_W-1:0] alloc_noise_exponent;
   input wire [THRESHOLD_W-1:0] alloc_fine_threshold;
   input wire [CANDIDATE_W-1:0] alloc_candidates;
 
@@ -150,7 +147,7 @@ module sacq_retire (
   // fine bank
   output wire m_fine_valid;
   input wire m_fine_ready;
-  output wire [SLOT_W-1:0] m_fine_slot;
+  output wire [CODE_SLOT_W-1:0] m_fine_slot;
   output wire [M_W-1:0] m_fine_m;
   output wire [CODE_PHASE_SAMPLE_W-1:0] m_fine_start;
   output wire [DOPPLER_W-1:0] m_fine_doppler;
@@ -164,10 +161,10 @@ module sacq_retire (
   // records
   output wire m_rec_valid;
   input wire m_rec_ready;
-  output wire [RECORD_W-1:0] m_rec_word0;
-  output wire [RECORD_W-1:0] m_rec_word1;
-  output wire [RECORD_W-1:0] m_rec_word2;
-  output wire [RECORD_W-1:0] m_rec_word3;
+  output wire [RECORD_WORD_W-1:0] m_rec_word0;
+  output wire [RECORD_WORD_W-1:0] m_rec_word1;
+  output wire [RECORD_WORD_W-1:0] m_rec_word2;
+  output wire [RECORD_WORD_W-1:0] m_rec_word3;
   output wire capture_error;
   output wire clip_event;
 
@@ -214,10 +211,10 @@ module sacq_retire (
   reg head_reg;
   reg [SEQ_W-1:0] seq_reg[0:ENTRIES-1];
   reg [PRN_W-1:0] prn_reg[0:ENTRIES-1];
-  reg [SLOT_W-1:0] slot_reg[0:ENTRIES-1];
+  reg [CODE_SLOT_W-1:0] slot_reg[0:ENTRIES-1];
   reg [M_W-1:0] m_reg[0:ENTRIES-1];
   reg [NCO_W-1:0] if_step_reg[0:ENTRIES-1];
-  reg [EXPONENT_W-1:0] noise_exponent_reg[0:ENTRIES-1];
+  reg [NOISE_EXPONENT_W-1:0] noise_exponent_reg[0:ENTRIES-1];
   reg [THRESHOLD_W-1:0] fine_threshold_reg[0:ENTRIES-1];
   reg [CANDIDATE_W-1:0] candidates_reg[0:ENTRIES-1];
   reg [STATE_W-1:0] state_reg;
@@ -262,10 +259,10 @@ module sacq_retire (
   reg [OUTCOME_W-1:0] outcome_reg;
   reg [SEQ_W-1:0] job_seq_reg;
   reg [PRN_W-1:0] job_prn_reg;
-  reg [SLOT_W-1:0] job_slot_reg;
+  reg [CODE_SLOT_W-1:0] job_slot_reg;
   reg [M_W-1:0] job_m_reg;
   reg [NCO_W-1:0] job_if_step_reg;
-  reg [EXPONENT_W-1:0] job_noise_exponent_reg;
+  reg [NOISE_EXPONENT_W-1:0] job_noise_exponent_reg;
   reg [THRESHOLD_W-1:0] job_fine_threshold_reg;
   reg job_sat_reg;
   reg [CANDIDATE_W-1:0] job_candidates_reg;
@@ -424,10 +421,10 @@ module sacq_retire (
   end
 
   // noise scaling by 2^x, x signed
-  wire exponent_negative = job_noise_exponent_reg[EXPONENT_W-1];
-  wire [EXPONENT_W-1:0] exponent_magnitude = exponent_negative ? -job_noise_exponent_reg :
+  wire exponent_negative = job_noise_exponent_reg[NOISE_EXPONENT_W-1];
+  wire [NOISE_EXPONENT_W-1:0] exponent_magnitude = exponent_negative ? -job_noise_exponent_reg :
       job_noise_exponent_reg;
-  wire [EXPONENT_W-1:0] left_amount = (exponent_magnitude > SHIFT_LIMIT_VALUE) ?
+  wire [NOISE_EXPONENT_W-1:0] left_amount = (exponent_magnitude > SHIFT_LIMIT_VALUE) ?
       SHIFT_LIMIT_VALUE : exponent_magnitude;
   wire [SHIFTED_W-1:0] product_wide = {{SHIFT_LIMIT{1'b0}}, product};
   reg [SHIFTED_W-1:0] shifted_reg;
@@ -525,23 +522,23 @@ module sacq_retire (
   wire [FIGURE_W-1:0] noise_figure = noise_clip ? FIGURE_MAX : noise_reg[FIGURE_W-1:0];
   wire [ROW_SUM_W-SUM_SHIFT-1:0] coarse_noise = job_sum_reg[ROW_SUM_W-1:SUM_SHIFT];
 
-  function [RECORD_W-1:0] record_head;
+  function [RECORD_WORD_W-1:0] record_head;
     input [SEQ_W-1:0] seq;
     input [RANK_W-1:0] rank;
     input coarse;
     input sat;
     input [KIND_W-1:0] kind;
-    input [SLOT_W-1:0] slot;
+    input [CODE_SLOT_W-1:0] slot;
     input [PRN_W-1:0] prn;
     begin
       record_head = {seq, {RESERVED_W{1'b0}}, rank, coarse, sat, kind, slot, prn};
     end
   endfunction
 
-  reg [RECORD_W-1:0] form_word0_reg;
-  reg [RECORD_W-1:0] form_word1_reg;
-  reg [RECORD_W-1:0] form_word2_reg;
-  reg [RECORD_W-1:0] form_word3_reg;
+  reg [RECORD_WORD_W-1:0] form_word0_reg;
+  reg [RECORD_WORD_W-1:0] form_word1_reg;
+  reg [RECORD_WORD_W-1:0] form_word2_reg;
+  reg [RECORD_WORD_W-1:0] form_word3_reg;
   reg form_capture_error_reg;
   reg form_clip_reg;
 
@@ -549,9 +546,9 @@ module sacq_retire (
     if (state_reg == STATE_FORM) begin
       form_capture_error_reg <= 1'b0;
       form_clip_reg <= 1'b0;
-      form_word1_reg <= {RECORD_W{1'b0}};
-      form_word2_reg <= {RECORD_W{1'b0}};
-      form_word3_reg <= {RECORD_W{1'b0}};
+      form_word1_reg <= {RECORD_WORD_W{1'b0}};
+      form_word2_reg <= {RECORD_WORD_W{1'b0}};
+      form_word3_reg <= {RECORD_WORD_W{1'b0}};
       case (outcome_reg)
         OUTCOME_FINE: begin
           form_word0_reg <= record_head(
@@ -594,10 +591,10 @@ module sacq_retire (
   // During an abort every record not yet accepted leaves as an aborted one,
   // both the one on offer and any that arrives from the fine stage.
   reg rec_valid_reg;
-  reg [RECORD_W-1:0] rec_word0_reg;
-  reg [RECORD_W-1:0] rec_word1_reg;
-  reg [RECORD_W-1:0] rec_word2_reg;
-  reg [RECORD_W-1:0] rec_word3_reg;
+  reg [RECORD_WORD_W-1:0] rec_word0_reg;
+  reg [RECORD_WORD_W-1:0] rec_word1_reg;
+  reg [RECORD_WORD_W-1:0] rec_word2_reg;
+  reg [RECORD_WORD_W-1:0] rec_word3_reg;
   reg rec_capture_error_reg;
   reg rec_clip_reg;
   reg capture_error_pulse_reg;
@@ -634,9 +631,9 @@ module sacq_retire (
         rec_word0_reg <= record_head(
             job_seq_reg, {RANK_W{1'b0}}, 1'b1, 1'b0, KIND_ABORT, job_slot_reg, job_prn_reg
         );
-        rec_word1_reg <= {RECORD_W{1'b0}};
-        rec_word2_reg <= {RECORD_W{1'b0}};
-        rec_word3_reg <= {RECORD_W{1'b0}};
+        rec_word1_reg <= {RECORD_WORD_W{1'b0}};
+        rec_word2_reg <= {RECORD_WORD_W{1'b0}};
+        rec_word3_reg <= {RECORD_WORD_W{1'b0}};
       end else begin
         rec_word0_reg <= form_word0_reg;
         rec_word1_reg <= form_word1_reg;
@@ -645,17 +642,17 @@ module sacq_retire (
       end
     end else if (rec_valid_reg && !m_rec_ready && stop) begin
       rec_word0_reg <= record_head(
-          rec_word0_reg[RECORD_W-1:RECORD_W-SEQ_W],
+          rec_word0_reg[RECORD_WORD_W-1:RECORD_WORD_W-SEQ_W],
           {RANK_W{1'b0}},
           1'b1,
           1'b0,
           KIND_ABORT,
-          rec_word0_reg[PRN_W+:SLOT_W],
+          rec_word0_reg[PRN_W+:CODE_SLOT_W],
           rec_word0_reg[PRN_W-1:0]
       );
-      rec_word1_reg <= {RECORD_W{1'b0}};
-      rec_word2_reg <= {RECORD_W{1'b0}};
-      rec_word3_reg <= {RECORD_W{1'b0}};
+      rec_word1_reg <= {RECORD_WORD_W{1'b0}};
+      rec_word2_reg <= {RECORD_WORD_W{1'b0}};
+      rec_word3_reg <= {RECORD_WORD_W{1'b0}};
     end
   end
 

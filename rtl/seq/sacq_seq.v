@@ -101,14 +101,8 @@ module sacq_seq (
 
   localparam integer ENTRIES = 2;
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
-  localparam integer SLOT_W = 6;
-  localparam integer BLOCK_W = 4;
-  localparam integer ROTATION_W = 4;
-  localparam integer EXPONENT_W = 8;
   localparam integer FINE_ROW_W = 2;
-  localparam integer RECORD_W = 32;
   localparam integer SAT_EVENTS = 6;
-  localparam integer LEVEL_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -118,7 +112,7 @@ module sacq_seq (
   output wire s_job_ready;
   input wire [SEQ_W-1:0] s_job_seq;
   input wire [PRN_W-1:0] s_job_prn;
-  input wire [SLOT_W-1:0] s_job_slot;
+  input wire [CODE_SLOT_W-1:0] s_job_slot;
   input wire [CENTER_W-1:0] s_job_center;
   input wire [ROW_INDEX_W-1:0] s_job_rows;
   input wire [M_W-1:0] s_job_m;
@@ -138,10 +132,10 @@ module sacq_seq (
   // records and status
   output wire m_rec_valid;
   input wire m_rec_ready;
-  output wire [RECORD_W-1:0] m_rec_word0;
-  output wire [RECORD_W-1:0] m_rec_word1;
-  output wire [RECORD_W-1:0] m_rec_word2;
-  output wire [RECORD_W-1:0] m_rec_word3;
+  output wire [RECORD_WORD_W-1:0] m_rec_word0;
+  output wire [RECORD_WORD_W-1:0] m_rec_word1;
+  output wire [RECORD_WORD_W-1:0] m_rec_word2;
+  output wire [RECORD_WORD_W-1:0] m_rec_word3;
   output wire busy;
   output wire aborting;
   output wire abort_done;
@@ -152,8 +146,8 @@ module sacq_seq (
   output wire m_rs_cmd_valid;
   input wire m_rs_cmd_ready;
   output wire m_rs_cmd_code;
-  output wire [SLOT_W-1:0] m_rs_cmd_slot;
-  output wire [BLOCK_W-1:0] m_rs_cmd_block;
+  output wire [CODE_SLOT_W-1:0] m_rs_cmd_slot;
+  output wire [BLOCK_INDEX_W-1:0] m_rs_cmd_block;
   output wire [NCO_W-1:0] m_rs_cmd_step_a;
   output wire [NCO_W-1:0] m_rs_cmd_step_b;
   input wire rs_frame_ready;
@@ -168,8 +162,8 @@ module sacq_seq (
   output wire sp_clear_code;
   output wire sp_frame_start;
   output wire [LANES-1:0] sp_frame_active;
-  output wire [BLOCK_W-1:0] sp_frame_block;
-  output wire [LANES*ROTATION_W-1:0] sp_frame_rotation;
+  output wire [BLOCK_INDEX_W-1:0] sp_frame_block;
+  output wire [LANES*BIN_ROTATION_W-1:0] sp_frame_rotation;
   output wire [SHIFT_W-1:0] sp_frame_prod_shift;
   output wire [LANES*TAG_W-1:0] sp_frame_tag;
   output wire [SCHEDULE_W-1:0] sp_frame_schedule;
@@ -200,7 +194,7 @@ module sacq_seq (
   // fine bank
   output wire m_fine_valid;
   input wire m_fine_ready;
-  output wire [SLOT_W-1:0] m_fine_slot;
+  output wire [CODE_SLOT_W-1:0] m_fine_slot;
   output wire [M_W-1:0] m_fine_m;
   output wire [CODE_PHASE_SAMPLE_W-1:0] m_fine_start;
   output wire [DOPPLER_W-1:0] m_fine_doppler;
@@ -244,7 +238,7 @@ module sacq_seq (
   wire handoff_take;
   /* verilator lint_off UNUSEDSIGNAL */
   wire take_entry;
-  wire [LEVEL_W-1:0] handoff_level;
+  wire [HANDOFF_LEVEL_W-1:0] handoff_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire frame_idle;
   wire alloc_valid;
@@ -253,13 +247,13 @@ module sacq_seq (
   wire alloc_parity;
   wire [SEQ_W-1:0] alloc_seq;
   wire [PRN_W-1:0] alloc_prn;
-  wire [SLOT_W-1:0] alloc_slot;
+  wire [CODE_SLOT_W-1:0] alloc_slot;
   wire [CENTER_W-1:0] alloc_center;
   wire [ROW_INDEX_W-1:0] alloc_rows;
   wire [M_W-1:0] alloc_m;
   wire [THRESHOLD_W-1:0] alloc_threshold;
   wire [NCO_W-1:0] alloc_if_step;
-  wire [EXPONENT_W-1:0] alloc_noise_exponent;
+  wire [NOISE_EXPONENT_W-1:0] alloc_noise_exponent;
   wire [THRESHOLD_W-1:0] alloc_fine_threshold;
   wire coarse_done;
   wire coarse_entry;
