@@ -156,7 +156,11 @@ module sacq_fine (
   end
 
   always @(posedge clk) begin
-    if (load_reg) begin
+    if (!rst_n) begin
+      preroll_count_reg <= {PREROLL_W{1'b0}};
+      group_index_reg   <= {GROUP_INDEX_W{1'b0}};
+      ms_index_reg      <= {M_W{1'b0}};
+    end else if (load_reg) begin
       preroll_count_reg <= PREROLL_STEPS;
       group_index_reg   <= {GROUP_INDEX_W{1'b0}};
       ms_index_reg      <= {M_W{1'b0}};
@@ -420,10 +424,15 @@ module sacq_fine (
 
   always @(posedge clk) begin
     if (dump_reg) begin
-      drain_row_reg   <= {FINE_ROW_W{1'b0}};
-      drain_tap_reg   <= {FINE_TAP_W{1'b0}};
       drain_first_reg <= dump_first_reg;
       drain_final_reg <= dump_final_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dump_reg) begin
+      drain_row_reg <= {FINE_ROW_W{1'b0}};
+      drain_tap_reg <= {FINE_TAP_W{1'b0}};
     end else if (drain_valid_reg) begin
       if (drain_last_tap) begin
         drain_tap_reg <= {FINE_TAP_W{1'b0}};

@@ -81,7 +81,7 @@ module sacq_fine_samples #(
   end
 
   always @(posedge clk) begin
-    if (load) begin
+    if (!rst_n || load) begin
       bank_next_reg <= {BANK_W{1'b0}};
       addr_next_reg <= {ADDR_W{1'b0}};
     end else if (request_new) begin
@@ -144,7 +144,7 @@ module sacq_fine_samples #(
   end
 
   always @(posedge clk) begin
-    if (load) begin
+    if (!rst_n || load) begin
       word_addr_reg <= {ADDR_W{1'b0}};
     end else if (take && word_valid_reg && pointer_reg == word_last) begin
       word_addr_reg <= word_addr_reg + 1'b1;
@@ -153,7 +153,14 @@ module sacq_fine_samples #(
 
   always @(posedge clk) begin
     if (fifo_pop) begin
-      word_reg    <= fifo_word;
+      word_reg <= fifo_word;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pointer_reg <= {POINTER_W{1'b0}};
+    end else if (fifo_pop) begin
       pointer_reg <= {{(POINTER_W - 1) {1'b0}}, 1'b1};
     end else if (take) begin
       pointer_reg <= pointer_reg + 1'b1;

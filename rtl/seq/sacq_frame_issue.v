@@ -301,8 +301,12 @@ module sacq_frame_issue (
   always @(posedge clk) begin
     if (!rst_n) begin
       job_capture_error_reg <= 1'b0;
+      job_entry_reg         <= 1'b0;
+      job_parity_reg        <= 1'b0;
     end else if (pop) begin
       job_capture_error_reg <= !pop_normal;
+      job_entry_reg         <= alloc_pointer_reg;
+      job_parity_reg        <= parity_reg;
     end
   end
 
@@ -315,8 +319,6 @@ module sacq_frame_issue (
       job_rows_reg       <= s_job_rows;
       job_m_reg          <= s_job_m;
       job_threshold_reg  <= s_job_threshold;
-      job_entry_reg      <= alloc_pointer_reg;
-      job_parity_reg     <= parity_reg;
       if_step_reg        <= cfg_if_step;
       scale_code_reg     <= cfg_scale_code;
       scale_signal_reg   <= cfg_scale_signal;
@@ -500,7 +502,12 @@ module sacq_frame_issue (
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_ALLOCATE) begin
+    if (!rst_n) begin
+      block_reg <= {BLOCK_INDEX_W{1'b0}};
+      set_b_reg <= 1'b0;
+      row_a_reg <= {ROW_INDEX_W{1'b0}};
+      row_b_reg <= {ROW_INDEX_W{1'b0}};
+    end else if (state_reg == STATE_ALLOCATE) begin
       block_reg <= {BLOCK_INDEX_W{1'b0}};
       set_b_reg <= 1'b0;
       row_a_reg <= row_low_reg[0] ? row_low_reg + 1'b1 : row_low_reg;

@@ -282,8 +282,17 @@ module sacq_retire (
   integer candidate;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      outcome_reg        <= OUTCOME_FINE;
+      job_candidates_reg <= {CANDIDATE_W{1'b0}};
+    end else if (take) begin
+      outcome_reg        <= take_outcome;
+      job_candidates_reg <= (head_listed < head_candidates) ? head_listed : head_candidates;
+    end
+  end
+
+  always @(posedge clk) begin
     if (take) begin
-      outcome_reg <= take_outcome;
       job_seq_reg <= seq_reg[head_reg];
       job_prn_reg <= prn_reg[head_reg];
       job_slot_reg <= slot_reg[head_reg];
@@ -292,7 +301,6 @@ module sacq_retire (
       job_noise_exponent_reg <= noise_exponent_reg[head_reg];
       job_fine_threshold_reg <= fine_threshold_reg[head_reg];
       job_sat_reg <= result_sat[head_reg] && !head_capture_error;
-      job_candidates_reg <= (head_listed < head_candidates) ? head_listed : head_candidates;
       for (candidate = 0; candidate < FINE_CANDIDATES; candidate = candidate + 1) begin
         job_start_reg[candidate] <= head_start[candidate*CODE_PHASE_SAMPLE_W+:CODE_PHASE_SAMPLE_W];
         job_doppler_reg[candidate] <= head_doppler[candidate*DOPPLER_W+:DOPPLER_W];

@@ -261,8 +261,15 @@ module sacq_row_collect (
   reg [DOPPLER_W-1:0] candidate_doppler_reg;
 
   always @(posedge clk) begin
-    if (queue_take) begin
+    if (!rst_n) begin
+      candidate_entry_reg <= 1'b0;
+    end else if (queue_take) begin
       candidate_entry_reg <= queue_entry_reg[take_slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_take) begin
       candidate_index_reg <= queue_index_reg[take_slot];
       candidate_peak_reg  <= queue_peak_reg[take_slot];
       candidate_lag_reg   <= queue_lag_reg[take_slot];
@@ -475,7 +482,9 @@ module sacq_row_collect (
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_START) begin
+    if (!rst_n) begin
+      position_reg <= {CANDIDATE_W{1'b0}};
+    end else if (state_reg == STATE_START) begin
       position_reg <= entry_listed;
     end else if ((state_reg == STATE_DECIDE) && candidate_better) begin
       position_reg <= position_above;
@@ -483,7 +492,9 @@ module sacq_row_collect (
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_PASS) begin
+    if (!rst_n) begin
+      passed_reg <= 1'b0;
+    end else if (state_reg == STATE_PASS) begin
       passed_reg <= compare_greater || compare_equal;
     end
   end
@@ -532,7 +543,9 @@ module sacq_row_collect (
   reg coarse_done_reg;
 
   always @(posedge clk) begin
-    if (state_reg == STATE_FINISH) begin
+    if (!rst_n) begin
+      result_passed_reg <= {ENTRIES{1'b0}};
+    end else if (state_reg == STATE_FINISH) begin
       result_passed_reg[candidate_entry_reg] <= passed_reg;
     end
   end

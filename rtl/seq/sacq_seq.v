@@ -228,7 +228,9 @@ module sacq_seq (
   reg [CANDIDATE_W-1:0] job_candidates_reg;
 
   always @(posedge clk) begin
-    if (s_job_valid && s_job_ready) begin
+    if (!rst_n) begin
+      job_candidates_reg <= {CANDIDATE_W{1'b0}};
+    end else if (s_job_valid && s_job_ready) begin
       job_candidates_reg <= cfg_candidates;
     end
   end
