@@ -84,19 +84,9 @@ module sacq_power (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [GROUP_W-1:0] awake_force;
 
-  // Unit activity. busy is the unit's own busy output. incoming must be high
-  // in every cycle in which the unit takes something in while it may be idle:
-  //   resampler  an accepted command, rs_frame_start, a granted read request
-  //              and returned read data
-  //   transform  the lane's input valid, the OR of its producers' m_valid
-  //   spectrum   the lane's transform m_valid of code and forward frames
-  //              (m_valid and not m_inverse), sp_frame_start, the lane's
-  //              sp_clear_bank bits and sp_clear_code
-  //   detector   the lane's transform m_valid of inverse frames
-  //   fine bank  m_fine_valid of the sequencer
+  // unit activity
   // The resampler's clock follows rs_active instead of rs_busy, because it
-  // may hold a command or a request for a long time with nothing to do.
-  // flush is the sequencer's flush and opens every gate.
+  // can hold a command or a request for a long time with nothing to do.
   input wire flush;
   input wire rs_busy;
   input wire rs_active;
@@ -189,7 +179,7 @@ module sacq_power (
       .level  (pending_level)
   );
 
-  // status for the checker
+  // fifo status, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire pending_status = pending_ready | pending_valid | (|pending_level);
   /* verilator lint_on UNUSEDSIGNAL */
