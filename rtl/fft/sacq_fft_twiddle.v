@@ -256,6 +256,7 @@ module sacq_fft_twiddle #(
   end
 
   // stage 7: round, shift and clip
+  // The low PRODUCT_SHIFT bits of each rounded sum are shifted out.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] round_re = sum_re_reg + PRODUCT_HALF;
   wire [SUM_W-1:0] round_im = sum_im_reg + PRODUCT_HALF;

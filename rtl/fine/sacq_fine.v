@@ -29,9 +29,7 @@ module sacq_fine (
     s_code_rdata
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BANK_W = 4;
   localparam WORD_INDEX_W = 5;

@@ -44,7 +44,7 @@ module sacq_fine_samples #(
   wire fifo_valid;
   wire [WORD_W-1:0] fifo_word;
   wire fifo_pop;
-  // credits keep the fifo from filling, so its ready is only checked
+  // the read credits keep the fifo from filling, so its ready is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */

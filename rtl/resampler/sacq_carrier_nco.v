@@ -10,9 +10,7 @@ module sacq_carrier_nco (
     phase_msbs
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WINDOW_SAMPLES = 8;
   localparam integer MSB_W = WINDOW_SAMPLES * TRIG_W;

@@ -9,9 +9,7 @@ module sacq_nco_mix (
     im_sum
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WINDOW_SAMPLES = 8;
   localparam integer PAIRS = WINDOW_SAMPLES / 2;

@@ -6,9 +6,7 @@ module sacq_resample_window (
     samples
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WINDOW_SAMPLES = 8;
   localparam integer WINDOW_W = WINDOW_SAMPLES * SAMPLE_W;

@@ -42,9 +42,7 @@ module sacq_resampler (
 
   parameter LANES = 1;
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANK_INDEX_W = 4;
   localparam integer SLOT_W = 6;
@@ -294,6 +292,9 @@ module sacq_resampler (
   wire [BANK_WORD_W-1:0] push_word = s_code_rvalid ?
       {{(BANK_WORD_W - CODE_WORD_W) {1'b0}}, s_code_rdata} : s_snap_rdata;
   wire [BANK_WORD_W-1:0] head_word;
+
+  // the reserved count keeps the buffer from overflowing and the window walk
+  // pops only words it has counted in, so the buffer's flags are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire buffer_ready;
   wire buffer_valid;
@@ -519,6 +520,7 @@ module sacq_resampler (
           .im_sum      (im_sum_b)
       );
     end else begin : g_no_lane_b
+      // without lane B its step and window phase are unused
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_lane_b = ^{s_cmd_step_b, window_phase_b_reg};
       /* verilator lint_on UNUSEDSIGNAL */

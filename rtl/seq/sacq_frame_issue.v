@@ -67,9 +67,7 @@ module sacq_frame_issue (
   parameter BANKS = 4;
   parameter LANES = 1;
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

@@ -31,7 +31,6 @@ module sacq_retire (
     result_sum,
     result_sat,
     handoff_take,
-    take_entry,
     m_fine_valid,
     m_fine_ready,
     m_fine_slot,
@@ -54,9 +53,7 @@ module sacq_retire (
     clip_event
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2;
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
@@ -142,7 +139,6 @@ module sacq_retire (
   input wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
   input wire [ENTRIES-1:0] result_sat;
   output wire handoff_take;
-  output wire take_entry;
 
   // fine bank
   output wire m_fine_valid;
@@ -385,6 +381,7 @@ module sacq_retire (
       {{(NOISE_A_W - ROW_SUM_W) {1'b0}}, job_sum_reg};
   wire [NOISE_B_W-1:0] multiply_b = hit_start ?
       {{(NOISE_B_W - THRESHOLD_W) {1'b0}}, job_fine_threshold_reg} : NOISE_CONSTANT;
+  // the wait ends on done, so busy is left unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire multiply_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -674,7 +671,6 @@ module sacq_retire (
   assign abort_done = abort_done_reg;
   assign busy = (used_reg != {ENTRIES{1'b0}}) || (state_reg != STATE_IDLE) || rec_valid_reg;
   assign handoff_take = take;
-  assign take_entry = head_reg;
 
   assign m_fine_valid = fine_cmd_valid_reg;
   assign m_fine_slot = job_slot_reg;

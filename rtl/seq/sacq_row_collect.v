@@ -36,9 +36,7 @@ module sacq_row_collect (
 
   parameter LANES = 1;
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2;
   localparam integer QUEUE_SLOTS = 2;
@@ -280,6 +278,7 @@ module sacq_row_collect (
 
   // candidate cell: code phase, window start and doppler
   wire [CENTER_W-1:0] entry_center = center_reg[candidate_entry_reg];
+  // the low CELL_SHIFT bits are the fraction that the rounding drops
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CELL_W-1:0] cell_scaled = {candidate_lag_reg, 10'd0} - {10'd0, candidate_lag_reg} +
       CELL_OFFSET;
@@ -338,6 +337,7 @@ module sacq_row_collect (
   };
   wire [ROW_W-1:0] left_a = screen_start ? {{(ROW_W - THRESHOLD_W) {1'b0}}, entry_threshold} :
       candidate_peak_reg;
+  // each wait ends on done, so busy is left unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire left_busy;
   wire right_busy;

@@ -93,11 +93,8 @@ module sacq_seq (
 
   parameter BANKS = 4;
   parameter LANES = 1;
-  /* verilator lint_off UNUSEDPARAM */
-  parameter CODE_SLOTS = 32;
 
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2;
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
@@ -184,6 +181,7 @@ module sacq_seq (
   input wire [LANES-1:0] det_row_job;
   input wire [LANES*ROW_W-1:0] det_row_peak;
   input wire [LANES*FFT_LOG2-1:0] det_row_lag;
+  // a row's second peak is never a candidate
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LANES*ROW_W-1:0] det_row_second;
   input wire [LANES*FFT_LOG2-1:0] det_row_second_lag;
@@ -238,8 +236,8 @@ module sacq_seq (
   // links between the parts
   wire stop;
   wire handoff_take;
+  // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire take_entry;
   wire [HANDOFF_LEVEL_W-1:0] handoff_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire frame_idle;
@@ -410,7 +408,6 @@ module sacq_seq (
       .result_sum          (result_sum),
       .result_sat          (result_sat),
       .handoff_take        (handoff_take),
-      .take_entry          (take_entry),
       .m_fine_valid        (m_fine_valid),
       .m_fine_ready        (m_fine_ready),
       .m_fine_slot         (m_fine_slot),

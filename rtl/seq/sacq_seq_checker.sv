@@ -64,9 +64,7 @@ module sacq_seq_checker #(
     input wire [           38:0] list_sum           [8]
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam longint FRAME_CYCLES = longint'(FFT_N);
   localparam longint RESAMPLER_DELAY = longint'(RESAMPLER_LATENCY);

@@ -165,6 +165,7 @@ module sacq_serial_multiplier #(
   end
 
   // product digits
+  // Digits above A_W + B_W bits are always zero and are not read.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WIDE_P_W-1:0] product_reg;
   /* verilator lint_on UNUSEDSIGNAL */

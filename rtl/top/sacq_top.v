@@ -395,9 +395,8 @@ module sacq_top #(
   wire fine_busy;
 
   sacq_seq #(
-      .BANKS     (BANKS),
-      .LANES     (LANES),
-      .CODE_SLOTS(CODE_SLOTS)
+      .BANKS(BANKS),
+      .LANES(LANES)
   ) seq (
       .clk                (clk),
       .rst_n              (core_rst_n),
