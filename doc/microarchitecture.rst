@@ -59,7 +59,7 @@ Units
 Conventions
 -----------
 
-Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion. A unit with RAMs has a ``sleep`` input and an ``awake`` output, and must not be given work while ``awake`` is low. Descriptors (``m_tag``, ``m_inverse``, ``m_schedule``) are valid with every sample of a frame.
+Every interface below is in the ``clk`` domain. A valid/ready pair transfers in a cycle where both are high, and the sender holds its data stable while valid waits for ready. A "start" is a one-cycle pulse. Frames are 2,048 samples in 2,048 consecutive cycles with ``first`` on the first and ``last`` on the last sample. Every unit with state has a ``flush`` input: while ``flush`` is high the unit drops all work in flight and returns to idle within 16 cycles (the transform within 2,200), and it accepts nothing. The common FIFOs (``sacq_fifo`` and ``sacq_async_fifo``) hold ``s_ready`` low while their write side is in reset or flushed, because a producer can still offer a word then, such as a read response that returns after a flush or a front-end word in the cycle the crossing enters reset. No producer offers such a word again. ``busy`` outputs are high while a unit holds any valid data or pending command, for the power controller and for abort completion. A unit with RAMs has a ``sleep`` input and an ``awake`` output, and must not be given work while ``awake`` is low. Descriptors (``m_tag``, ``m_inverse``, ``m_schedule``) are valid with every sample of a frame.
 
 Operands are held while they carry nothing. The address, data and enable inputs of every RAM and the data inputs of the gated units keep their value in every cycle without a transfer on them, so idle logic and idle RAM pins do not toggle. A value may change only in a cycle that carries a transfer, and it then stays until the next one. A sender meets it by loading its output registers only with a transfer, and a RAM user by giving each RAM its own access registers, loaded only for that RAM's accesses, so that RAMs never share a moving address or data register.
 

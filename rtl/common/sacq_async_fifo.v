@@ -55,7 +55,9 @@ module sacq_async_fifo #(
     end
   end
 
-  assign s_ready = ~wr_full_reg;
+  // The front end can offer a word in the cycle its crossing enters reset, so
+  // ready drops for reset as well as for full.
+  assign s_ready = ~wr_full_reg & wr_rst_n;
 
   sacq_sync #(
       .WIDTH (PTR_W),

@@ -77,7 +77,9 @@ module sacq_fifo #(
     end
   end
 
-  assign s_ready = ~full_reg;
+  // A read response can still arrive after its reader is flushed, so ready
+  // drops for reset and flush as well as for full.
+  assign s_ready = ~full_reg & ~flush & rst_n;
   assign m_valid = ~empty_reg;
   assign m_data  = mem[rd_ptr_reg];
   assign level   = level_reg;

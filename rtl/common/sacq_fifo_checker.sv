@@ -97,6 +97,10 @@ module sacq_fifo_checker #(
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$isunknown(s_valid))
   else $error("fifo s_valid unknown");
 
+  a_s_ready_held_low :
+  assert property (@(posedge wr_clk) !wr_rst_n || flush |-> !s_ready)
+  else $error("fifo ready while in reset or flush");
+
   // read side
   a_m_valid_known :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !$isunknown(m_valid))
