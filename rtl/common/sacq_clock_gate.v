@@ -10,6 +10,7 @@ module sacq_clock_gate (
   reg enable_latch;
 
   // enable latch, transparent while the clock is low
+  // This is the one latch the design intends.
   /* verilator lint_off LATCH */
   always @(CK or E or SE) begin
     if (!CK) begin
