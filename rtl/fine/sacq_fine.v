@@ -29,11 +29,8 @@ module sacq_fine (
     s_code_rdata
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
-  localparam SLOT_W = 6;
   localparam BANK_W = 4;
   localparam WORD_INDEX_W = 5;
   localparam FINE_ROW_W = 2;
@@ -51,7 +48,7 @@ module sacq_fine (
   output wire busy;
   input wire s_cmd_valid;
   output wire s_cmd_ready;
-  input wire [SLOT_W-1:0] s_cmd_slot;
+  input wire [CODE_SLOT_W-1:0] s_cmd_slot;
   input wire [M_W-1:0] s_cmd_m;
   input wire [CODE_PHASE_SAMPLE_W-1:0] s_cmd_start;
   input wire [DOPPLER_W-1:0] s_cmd_doppler;
@@ -69,7 +66,7 @@ module sacq_fine (
   input wire [BANK_WORD_W-1:0] s_snap_rdata;
   output wire m_code_valid;
   input wire m_code_ready;
-  output wire [SLOT_W-1:0] m_code_slot;
+  output wire [CODE_SLOT_W-1:0] m_code_slot;
   output wire [WORD_INDEX_W-1:0] m_code_word;
   input wire s_code_rvalid;
   input wire [CODE_WORD_W-1:0] s_code_rdata;
@@ -106,7 +103,7 @@ module sacq_fine (
   wire                     fetch_busy = code_busy | samples_busy;
   wire                     command_accept = s_cmd_valid & s_cmd_ready;
 
-  reg  [       SLOT_W-1:0] slot_reg;
+  reg  [CODE_SLOT_W-1:0] slot_reg;
   reg  [          M_W-1:0] banks_reg;
   reg  [CODE_PHASE_SAMPLE_W-1:0] start_reg;
   reg  [    DOPPLER_W-1:0] doppler_reg;
@@ -157,7 +154,11 @@ module sacq_fine (
   end
 
   always @(posedge clk) begin
-    if (load_reg) begin
+    if (!rst_n) begin
+      preroll_count_reg <= {PREROLL_W{1'b0}};
+      group_index_reg   <= {GROUP_INDEX_W{1'b0}};
+      ms_index_reg      <= {M_W{1'b0}};
+    end else if (load_reg) begin
       preroll_count_reg <= PREROLL_STEPS;
       group_index_reg   <= {GROUP_INDEX_W{1'b0}};
       ms_index_reg      <= {M_W{1'b0}};
@@ -206,7 +207,7 @@ module sacq_fine (
       .FRAC_W      (CODE_PHASE_FRAC_W),
       .CHIP_W      (CHIP_W),
       .CHIPS       (CODE_CHIPS),
-      .SLOT_W      (SLOT_W),
+      .SLOT_W      (CODE_SLOT_W),
       .WORD_W      (CODE_WORD_W),
       .WORD_INDEX_W(WORD_INDEX_W),
       .RATE_NOMINAL(CODE_RATE_NOMINAL),
@@ -421,10 +422,15 @@ module sacq_fine (
 
   always @(posedge clk) begin
     if (dump_reg) begin
-      drain_row_reg   <= {FINE_ROW_W{1'b0}};
-      drain_tap_reg   <= {FINE_TAP_W{1'b0}};
       drain_first_reg <= dump_first_reg;
       drain_final_reg <= dump_final_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dump_reg) begin
+      drain_row_reg <= {FINE_ROW_W{1'b0}};
+      drain_tap_reg <= {FINE_TAP_W{1'b0}};
     end else if (drain_valid_reg) begin
       if (drain_last_tap) begin
         drain_tap_reg <= {FINE_TAP_W{1'b0}};
