@@ -683,6 +683,7 @@ package tb_env_pkg;
     `include "tb_tests_corner.svh"
     `include "tb_tests_random.svh"
     `include "tb_tests_candidates.svh"
+    `include "tb_tests_same_cycle.svh"
 
   endclass
 

@@ -250,6 +250,7 @@ task run_test(string name);
     "dr09": test_dr09();
     "latency", "throughput", "power_idle", "power_job", "noise": run_measure_test(name);
     "candidates_register", "candidates_config", "abort_candidates", "trial": run_candidates_test(name);
+    "push_full_start", "port_disable_commit", "abort_pin_held", "abort_pin_rise": run_same_cycle_test(name);
     default: run_control_test(name);
   endcase
 endtask
