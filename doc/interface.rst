@@ -166,7 +166,7 @@ Clocks and resets
 
 ``clk`` and ``fe_clk`` are asynchronous. Each reset is asserted asynchronously and released through a reset synchronizer in its own clock, and the logic behind it uses synchronous reset. A reset pulse of any length, even shorter than one ``fe_clk`` period, is seen by both domains.
 
-A core reset (``rst_n`` low) clears every register, the job queue, the result FIFO, the result port and all jobs. The code RAM keeps its contents. From the first ``clk`` edge after ``rst_n`` falls, while the core is in reset and for the release sequence after it, ``s_apb_pready`` and ``m_res_valid`` stay low and ``irq`` is low. The front end stops writing the crossing FIFO and drops any capture until the core is out of reset. The core's crossing logic is released only after the front end confirms that its half of the crossing is clear, so no stale FIFO word can be read after a reset. An APB access started in the first cycle after ``s_apb_pready`` can first be high is served normally. Because ``PREADY`` stays low while the core is in reset or releasing, an access that starts earlier simply waits.
+A core reset (``rst_n`` low) clears every register, the job queue, the result FIFO, the result port and all jobs. The code RAM keeps its contents. From the first ``clk`` edge after ``rst_n`` falls, while the core is in reset and for the release sequence after it, ``s_apb_pready`` and ``m_res_valid`` stay low and ``irq`` is low. The front end stops writing the crossing FIFO and drops any capture until the core is out of reset. The core's crossing logic is released only after the front end confirms that its half of the crossing is clear, so no stale FIFO word can be read after a reset. An APB access started in the first cycle after ``s_apb_pready`` can first be high is served normally. The ``abort`` pin is first sampled in the first cycle in which ``s_apb_pready`` can be high, so a pin that rises during the reset or its release sequence acts as a pin held high. Because ``PREADY`` stays low while the core is in reset or releasing, an access that starts earlier simply waits.
 
 A front-end reset (``fe_rst_n`` low) clears the front-end sample counter and ends any running capture. Banks that were complete stay filled, the partial bank is dropped, and ``ERROR_FLAGS.FE_RESET`` is set. Jobs that need a bank that will now never be filled retire with a capture-error record. A capture start during a front-end reset, or before the front end has confirmed its release, is refused like any start while the capture is not idle. Samples on ``fe_sample`` are ignored while either domain is in reset.
 
@@ -623,7 +623,7 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
      - The hit is still copied to the port, because the copy uses the enable of the cycle before the write takes effect
    * - ``abort`` pin and ``CTRL.ABORT`` together
      - One abort
-   * - ``abort`` pin high when the core reset ends
+   * - ``abort`` pin high in the first cycle after the core's release sequence
      - No abort until the pin falls and rises again
    * - Abort while an abort is in progress
      - Ignored

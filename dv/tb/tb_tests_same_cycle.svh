@@ -293,7 +293,8 @@ task test_abort_pin_rise();
   shadow_reset();
   last = ready_cycle + 2;
 
-  // pin low at the end of the reset, then rising in each cycle after it
+  // pin low in the reset, rising in each cycle after it; a rise before the first cycle in which
+  // PREADY can be high counts as a pin held high through the reset
   missed = 0;
   for (offset = 1; offset <= last; offset++) begin
     @(posedge vif.clk);
@@ -310,9 +311,9 @@ task test_abort_pin_rise();
     $display("tb: pin rising in cycle %0d after the reset: %0s", offset, data[5] ? "aborted" :
                                                                           "no abort");
     if (!data[5]) missed++;
-    check(data[5], $sformatf(
-          "pin rising in cycle %0d after the core reset ended: no ABORT_DONE after %0d cycles",
-          offset, vif.cycle - start));
+    check(data[5] == (offset >= ready_cycle), $sformatf(
+          "pin rising in cycle %0d after the core reset, PREADY first possible in cycle %0d: %0s",
+          offset, ready_cycle, data[5] ? "aborted" : "no abort"));
     if (data[5]) begin
       read_status(status);
       check(!status[3], $sformatf(
@@ -321,6 +322,8 @@ task test_abort_pin_rise();
     end
   end
   $display("tb: %0d of %0d pin rises after a core reset raised no abort", missed, last);
+  check(missed == ready_cycle - 1, $sformatf("%0d pin rises raised no abort, expected %0d", missed,
+                                             ready_cycle - 1));
 
   // normal operation once the pin falls
   abort_pin_low();
