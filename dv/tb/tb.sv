@@ -139,14 +139,41 @@ module tb;
                    res_waiting |-> bus.res_valid && res_fields == res_held)
   else fail("result port changed while m_res_valid waited for m_res_ready");
 
-  // outputs during a core reset, from its third clock edge on, since the registers reset synchronously
-  int reset_edges = 0;
+  // outputs in a core reset
+  // The reset synchronizer asserts at once and releases no earlier than the first clk edge after
+  // rst_n rises, so the logic resets at that edge and at every edge while rst_n is low, even for a
+  // pulse between two edges. The outputs must be low after each of these edges.
+  logic reset_held = 1'b0;
+  logic core_quiet = 1'b0;
 
-  always @(posedge bus.clk) reset_edges <= bus.rst_n ? 0 : reset_edges + 1;
+  always @(posedge bus.clk or negedge bus.rst_n) begin
+    if (!bus.rst_n) reset_held <= 1'b1;
+    else reset_held <= 1'b0;
+  end
 
-  a_reset_quiet :
-  assert property (@(posedge bus.clk) reset_edges >= 2 |-> !bus.pready && !bus.res_valid && !bus.irq)
-  else fail("s_apb_pready, m_res_valid or irq high during a core reset");
+  always @(posedge bus.clk) core_quiet <= reset_held;
+
+  // irq needs IRQ_ENABLE and m_res_valid needs PORT_ENABLE, both 0 after a reset, so neither may
+  // rise before the first access after the release completes
+  logic no_access = 1'b0;
+
+  always @(posedge bus.clk) begin
+    if (reset_held) no_access <= 1'b1;
+    else if (bus.psel && bus.penable && bus.pready === 1'b1) no_access <= 1'b0;
+  end
+
+  always @(negedge bus.clk) begin
+    a_reset_quiet :
+    assert (!core_quiet || (bus.pready === 1'b0 && bus.res_valid === 1'b0 && bus.irq === 1'b0))
+    else
+      fail($sformatf("core reset: s_apb_pready %b, m_res_valid %b, irq %b after a clk edge in reset (t=%0t)",
+                     bus.pready, bus.res_valid, bus.irq, $time));
+    a_release_quiet :
+    assert (!no_access || bus.pready === 1'b1 || (bus.res_valid === 1'b0 && bus.irq === 1'b0))
+    else
+      fail($sformatf("core reset: m_res_valid %b, irq %b before the first access after the release (t=%0t)",
+                     bus.res_valid, bus.irq, $time));
+  end
 
   wire [2:0] port_controls = {bus.irq, bus.res_valid, bus.pready};
 
