@@ -2,6 +2,7 @@ package tb_env_pkg;
 
   timeunit 1ps; timeprecision 1ps;
 
+  import tb_regs_pkg::*;
   import tb_pkg::*;
 
   localparam int CLK_PERIOD = 2777;
@@ -198,32 +199,32 @@ package tb_env_pkg;
     function void shadow_reset();
       port_enable = 1'b0;
       capture_len = banks;
-      cfg_if_step = 32'h4000_0000;
-      cfg_scale_code = 0;
-      cfg_scale_signal = 0;
-      cfg_scale_inverse = 'h3f;
-      cfg_shifts = 'h0707;
-      cfg_fine_threshold = FINE_THRESHOLD_AT_RESET;
-      cfg_candidates = CANDIDATES_AT_RESET;
+      cfg_if_step = IF_STEP_RESET;
+      cfg_scale_code = SCALE_CODE_RESET;
+      cfg_scale_signal = SCALE_SIGNAL_RESET;
+      cfg_scale_inverse = SCALE_INVERSE_RESET;
+      cfg_shifts = SHIFTS_RESET;
+      cfg_fine_threshold = FINE_THRESHOLD_RESET;
+      cfg_candidates = CANDIDATES_RESET;
       next_seq = 0;
     endfunction
 
     // a CANDIDATES value of 0 or above CANDIDATES_MAX is refused and ignored
     function bit candidates_refused(int unsigned value);
-      return value[2:0] == 0 || value[2:0] > CANDIDATES_MAX;
+      return (value & CANDIDATES_MASK) == 0 || (value & CANDIDATES_MASK) > CANDIDATES_MAX;
     endfunction
 
     task write_config(input logic [13:0] addr, input int unsigned value);
       apb_write(addr, value, addr == REG_CANDIDATES && candidates_refused(value));
       case (addr)
         REG_IF_STEP: cfg_if_step = value;
-        REG_SCALE_CODE: cfg_scale_code = value & 'h7ff;
-        REG_SCALE_SIGNAL: cfg_scale_signal = value & 'h7ff;
-        REG_SCALE_INVERSE: cfg_scale_inverse = value & 'h7ff;
-        REG_SHIFTS: cfg_shifts = value & 'h1f1f;
-        REG_FINE_THRESHOLD: cfg_fine_threshold = value & 'hffff;
-        REG_CAPTURE_LEN: capture_len = value & 'h1f;
-        REG_CANDIDATES: if (!candidates_refused(value)) cfg_candidates = value & 'h7;
+        REG_SCALE_CODE: cfg_scale_code = value & SCALE_MASK;
+        REG_SCALE_SIGNAL: cfg_scale_signal = value & SCALE_MASK;
+        REG_SCALE_INVERSE: cfg_scale_inverse = value & SCALE_MASK;
+        REG_SHIFTS: cfg_shifts = value & SHIFTS_MASK;
+        REG_FINE_THRESHOLD: cfg_fine_threshold = value & FINE_THRESHOLD_MASK;
+        REG_CAPTURE_LEN: capture_len = value & CAPTURE_LEN_MASK;
+        REG_CANDIDATES: if (!candidates_refused(value)) cfg_candidates = value & CANDIDATES_MASK;
         default: ;
       endcase
     endtask
@@ -237,12 +238,12 @@ package tb_env_pkg;
     task load_slot(int slot, int prn);
       tb_code_set(slot, prn, int'(rnd() & 1));
       for (int word = 0; word < CODE_WORDS_PER_SLOT; word++)
-        apb_write(CODE_RAM_BASE + 14'(slot * 128 + word * 4), tb_code_word(slot, word));
+        apb_write(CODE_RAM_BASE + 14'(slot * CODE_SLOT_BYTES + word * 4), tb_code_word(slot, word));
     endtask
 
     task check_slot(int slot);
       for (int word = 0; word < CODE_WORDS_PER_SLOT; word++)
-        apb_expect(CODE_RAM_BASE + 14'(slot * 128 + word * 4), tb_code_word(slot, word));
+        apb_expect(CODE_RAM_BASE + 14'(slot * CODE_SLOT_BYTES + word * 4), tb_code_word(slot, word));
     endtask
 
     // job push; the expected outcome comes from the model when the job reaches the units, and a job

@@ -1,6 +1,37 @@
 package tb_pkg;
 
-  `include "sacq_defs.vh"
+  import tb_regs_pkg::*;
+
+  // figures of the specification
+  localparam int SAMPLES_PER_MS = 16368;
+  localparam int FFT_N = 2048;
+  localparam int FFT_LATENCY = 2095;
+  localparam int ROW_W = 28;
+  localparam int ROW_SUM_W = 39;
+  localparam int FINE_PARALLEL = 4;
+  localparam int FINE_SUM_W = 40;
+  localparam int NCO_W = 32;
+  localparam int M_W = 5;
+  localparam int CODE_PHASE_SAMPLE_W = 14;
+  localparam int DOPPLER_W = 16;
+
+  // The bound monitors decode the frame descriptor and the fine bank's tap, and the power monitor
+  // counts the capture's internal words, so these follow the design's own layout.
+  localparam int TAG_TYPE_LSB = tb_design_pkg::TAG_TYPE_LSB;
+  localparam int TAG_BLOCK_LSB = tb_design_pkg::TAG_BLOCK_LSB;
+  localparam int TAG_ROW_LSB = tb_design_pkg::TAG_ROW_LSB;
+  localparam int TAG_LAST_BLOCK = tb_design_pkg::TAG_LAST_BLOCK;
+  localparam int TAG_LAST_ROW = tb_design_pkg::TAG_LAST_ROW;
+  localparam int TAG_PSHIFT_LSB = tb_design_pkg::TAG_PSHIFT_LSB;
+  localparam int TAG_JOB = tb_design_pkg::TAG_JOB;
+  localparam int TAG_W = tb_design_pkg::TAG_W;
+  localparam logic [1:0] FRAME_INVERSE = tb_design_pkg::FRAME_INVERSE;
+  localparam int FINE_TAP_W = tb_design_pkg::FINE_TAP_W;
+  localparam int FIFO_WORD_SAMPLES = tb_design_pkg::FIFO_WORD_SAMPLES;
+  localparam int FIFO_WORDS_PER_MS = tb_design_pkg::FIFO_WORDS_PER_MS;
+  localparam int BANK_WORDS = tb_design_pkg::BANK_WORDS;
+  localparam int BANK_WORD_SAMPLES = tb_design_pkg::BANK_WORD_SAMPLES;
+  localparam int BANK_LAST_WORD_SAMPLES = tb_design_pkg::BANK_LAST_WORD_SAMPLES;
 
   import "DPI-C" function int tb_simulator_errors(input int limit);
 
@@ -173,11 +204,6 @@ package tb_pkg;
   localparam int STEP_RANK = 9;
   localparam int STEP_CANDIDATES = 10;
 
-  // reset values of the configuration registers that the model needs
-  localparam int FINE_THRESHOLD_AT_RESET = 'h0628;
-  localparam int CANDIDATES_AT_RESET = 4;
-  localparam int CANDIDATES_MAX = 4;
-
   // capture modes: the front end at 16.368 MHz, the front end at a fast rate, or the fast front end
   // followed by the snapshot written by backdoor
   localparam int CAPTURE_FRONT_END = 0;
@@ -262,7 +288,7 @@ package tb_pkg;
 
   // record fields
   function automatic int record_kind(int unsigned word0);
-    return int'(word0[15:14]);
+    return int'(word0[REC_KIND_LSB+:REC_KIND_W]);
   endfunction
 
   // scoreboard

@@ -3,6 +3,8 @@
 -f rtl/models/models.f
 -f rtl/sacq_small.f
 -f rtl/checkers.f
+dv/tb/tb_regs_pkg.sv
+dv/tb/tb_design_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_measure.sv

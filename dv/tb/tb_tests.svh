@@ -1,32 +1,34 @@
 // register reset values of the build
 function logic [31:0] id_value();
-  return {8'h5a, 1'b0, 7'(code_slots), 3'(lanes), 5'(banks), 8'd2};
+  return id_reset(banks, lanes, code_slots);
 endfunction
 
 task check_reset_values();
-  wait_status(32'h2, 32'h2, 4000, "CAPTURE_IDLE after reset");
+  wait_status(STATUS_IDLE_RESET, STATUS_IDLE_RESET, 4000, "CAPTURE_IDLE after reset");
   apb_expect(REG_ID, id_value());
   apb_expect(REG_CTRL, 0);
-  apb_expect(REG_STATUS, 32'h0000_0002);
+  apb_expect(REG_STATUS, STATUS_IDLE_RESET);
   apb_expect(REG_IRQ_STATUS, 0);
   apb_expect(REG_IRQ_ENABLE, 0);
   apb_expect(REG_CAPTURE_LEN, banks);
   apb_expect(REG_START_COUNT_LO, 0);
   apb_expect(REG_START_COUNT_HI, 0);
-  apb_expect(REG_IF_STEP, 32'h4000_0000);
-  apb_expect(REG_SCALE_CODE, 0);
-  apb_expect(REG_SCALE_SIGNAL, 0);
-  apb_expect(REG_SCALE_INVERSE, 32'h03f);
-  apb_expect(REG_SHIFTS, 32'h0707);
-  apb_expect(REG_FINE_THRESHOLD, FINE_THRESHOLD_AT_RESET);
+  apb_expect(REG_IF_STEP, IF_STEP_RESET);
+  apb_expect(REG_SCALE_CODE, SCALE_CODE_RESET);
+  apb_expect(REG_SCALE_SIGNAL, SCALE_SIGNAL_RESET);
+  apb_expect(REG_SCALE_INVERSE, SCALE_INVERSE_RESET);
+  apb_expect(REG_SHIFTS, SHIFTS_RESET);
+  apb_expect(REG_FINE_THRESHOLD, FINE_THRESHOLD_RESET);
   apb_expect(REG_SAT_FLAGS, 0);
   apb_expect(REG_ERROR_FLAGS, 0);
   apb_expect(REG_POWER_FORCE, 0);
-  apb_expect(REG_CANDIDATES, CANDIDATES_AT_RESET);
+  apb_expect(REG_CANDIDATES, CANDIDATES_RESET);
   apb_expect(REG_JOB_CODE, 0);
   apb_expect(REG_JOB_SEARCH, 0);
   apb_expect(REG_JOB_THRESHOLD, 0);
+  apb_expect(REG_JOB_PUSH, 0);
   apb_expect(REG_RESULT_LEVEL, 0);
+  apb_expect(REG_RESULT_POP, 0);
 endtask
 
 // read-write registers: every writable bit, then the reset value back
@@ -51,17 +53,17 @@ task test_smoke();
   check_irq();
 
   // read-write fields
-  check_rw(REG_IRQ_ENABLE, 32'h7f, 0);
-  check_rw(REG_IF_STEP, 32'hffff_ffff, 32'h4000_0000);
-  check_rw(REG_SCALE_CODE, 32'h7ff, 0);
-  check_rw(REG_SCALE_SIGNAL, 32'h7ff, 0);
-  check_rw(REG_SCALE_INVERSE, 32'h7ff, 32'h3f);
-  check_rw(REG_SHIFTS, 32'h1f1f, 32'h0707);
-  check_rw(REG_FINE_THRESHOLD, 32'hffff, FINE_THRESHOLD_AT_RESET);
-  check_rw(REG_POWER_FORCE, 32'h000f_007f, 0);
-  check_rw(REG_JOB_CODE, 32'hff3f, 0);
-  check_rw(REG_JOB_SEARCH, 32'h001f_1fff, 0);
-  check_rw(REG_JOB_THRESHOLD, 32'hffff, 0);
+  check_rw(REG_IRQ_ENABLE, IRQ_MASK, 0);
+  check_rw(REG_IF_STEP, 32'hffff_ffff, IF_STEP_RESET);
+  check_rw(REG_SCALE_CODE, SCALE_MASK, SCALE_CODE_RESET);
+  check_rw(REG_SCALE_SIGNAL, SCALE_MASK, SCALE_SIGNAL_RESET);
+  check_rw(REG_SCALE_INVERSE, SCALE_MASK, SCALE_INVERSE_RESET);
+  check_rw(REG_SHIFTS, SHIFTS_MASK, SHIFTS_RESET);
+  check_rw(REG_FINE_THRESHOLD, FINE_THRESHOLD_MASK, FINE_THRESHOLD_RESET);
+  check_rw(REG_POWER_FORCE, POWER_FORCE_MASK, 0);
+  check_rw(REG_JOB_CODE, JOB_CODE_MASK, 0);
+  check_rw(REG_JOB_SEARCH, JOB_SEARCH_MASK, 0);
+  check_rw(REG_JOB_THRESHOLD, JOB_THRESHOLD_MASK, 0);
   apb_write(REG_CTRL, 32'h4);
   apb_expect(REG_CTRL, 32'h4);
   apb_write(REG_CTRL, 32'h0);
@@ -106,7 +108,7 @@ task test_smoke();
   };
   for (int i = 0; i < 8; i++) unmapped.push_back(14'(rnd_range('h80 / 4, 'h1ffc / 4) * 4));
   if (code_slots < 64) begin
-    unmapped.push_back(CODE_RAM_BASE + 14'(code_slots * 128));
+    unmapped.push_back(CODE_RAM_BASE + 14'(code_slots * CODE_SLOT_BYTES));
     unmapped.push_back(14'h3ffc);
     for (int i = 0; i < 4; i++) begin
       unmapped.push_back(CODE_RAM_BASE + 14'(rnd_range(code_slots * 32, 2047) * 4));
@@ -117,10 +119,6 @@ task test_smoke();
     apb_expect(unmapped[i], 0, 32'hffff_ffff, 1'b1);
   end
   check_reset_values();
-
-  // write-only registers read as zero
-  apb_expect(REG_JOB_PUSH, 0);
-  apb_expect(REG_RESULT_POP, 0);
 
   // code RAM: first, last and a random slot
   load_slot(0, 1);

@@ -10,7 +10,7 @@ endtask
 // reset value, every value, and refused writes; the range check looks at bits [2:0] only
 task check_candidates_register();
   int unsigned refused[7] = '{0, 5, 6, 7, 8, 32'hffff_fff8, 32'hffff_fffd};
-  apb_expect(REG_CANDIDATES, CANDIDATES_AT_RESET);
+  apb_expect(REG_CANDIDATES, CANDIDATES_RESET);
   for (int value = 1; value <= CANDIDATES_MAX; value++) begin
     apb_write(REG_CANDIDATES, value);
     apb_expect(REG_CANDIDATES, value);
@@ -25,8 +25,8 @@ task check_candidates_register();
     apb_write(REG_CANDIDATES, refused[i], 1'b1);
     apb_expect(REG_CANDIDATES, 2);
   end
-  apb_write(REG_CANDIDATES, CANDIDATES_AT_RESET);
-  apb_expect(REG_CANDIDATES, CANDIDATES_AT_RESET);
+  apb_write(REG_CANDIDATES, CANDIDATES_RESET);
+  apb_expect(REG_CANDIDATES, CANDIDATES_RESET);
 endtask
 
 // the register on its own, then its value after a second core reset

@@ -657,7 +657,7 @@ task test_errors();
       14'h1000,
       14'h1ffc
   };
-  if (code_slots < 64) unmapped.push_back(CODE_RAM_BASE + 14'(code_slots * 128 + 4));
+  if (code_slots < 64) unmapped.push_back(CODE_RAM_BASE + 14'(code_slots * CODE_SLOT_BYTES + 4));
   apb_write(REG_IRQ_ENABLE, 32'h0);
   apb_read(REG_IRQ_STATUS, irq_status);
   foreach (misaligned[i]) begin

@@ -304,7 +304,7 @@ task start_trial(input int kind, input int offset, output bit same);
   value = rnd();
   target = first_start + start_gap + offset;
   if (kind == START_CODE_RAM)
-    apb_timed(1'b1, CODE_RAM_BASE + 14'((code_slots - 1) * 128 + word * 4), value, target, rdata,
+    apb_timed(1'b1, CODE_RAM_BASE + 14'((code_slots - 1) * CODE_SLOT_BYTES + word * 4), value, target, rdata,
               error, done);
   else if (kind == START_CONFIG)
     apb_timed(1'b1, REG_IF_STEP, cfg_if_step + 2 * DOPPLER_STEP_250HZ, target, rdata, error, done);
@@ -344,7 +344,7 @@ task start_trial(input int kind, input int offset, output bit same);
     check(duration == start_duration, $sformatf(
           "%s: %0d cycles from the job start to its record, %0d without the access", what,
           duration, start_duration));
-    apb_expect(CODE_RAM_BASE + 14'((code_slots - 1) * 128 + word * 4), value);
+    apb_expect(CODE_RAM_BASE + 14'((code_slots - 1) * CODE_SLOT_BYTES + word * 4), value);
   end
 endtask
 
