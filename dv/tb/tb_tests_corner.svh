@@ -312,8 +312,8 @@ task start_trial(input int kind, input int offset, output bit same);
   while (tb_measure_pkg::starts.size() <= starts + 1) @(posedge vif.clk);
   second_start = tb_measure_pkg::starts[starts+1].cycle;
 
-  // an access in the cycle of a hardware event acts first, as in the rules for W1C and pop, so
-  // the job samples a write that completes at its start edge
+  // the job samples IF_STEP in its start cycle before that cycle's write takes effect, so a write
+  // that takes effect in the start cycle (PREADY one cycle later) reaches the next job only
   if (kind == START_CONFIG) begin
     if (done <= second_start) step = cfg_if_step + 2 * DOPPLER_STEP_250HZ;
     cfg_if_step += 2 * DOPPLER_STEP_250HZ;
@@ -335,7 +335,7 @@ task start_trial(input int kind, input int offset, output bit same);
   $display("tb: %s: access set up for edge %0d, completed at %0d, job start at edge %0d", what,
            target, done, second_start);
   // a code RAM write counts when its access phase spans the start edge
-  same = kind == START_CONFIG ? done == second_start :
+  same = kind == START_CONFIG ? done == second_start + 1 :
       second_start >= target - 2 && second_start <= done;
   check(second_start - first_start == start_gap, $sformatf(
         "%s: the second job started %0d cycles after the first, %0d without the access", what,
@@ -375,7 +375,7 @@ task test_start_same_cycle();
     same_config += int'(same);
   end
   check(same_code > 0, "no code RAM write was in its access phase at a job start");
-  check(same_config > 0, "no IF_STEP write completed in a job start cycle");
+  check(same_config > 0, "no IF_STEP write took effect in a job start cycle");
   apb_expect(REG_ERROR_FLAGS, 0);
 endtask
 
