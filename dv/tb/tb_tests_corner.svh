@@ -304,8 +304,8 @@ task start_trial(input int kind, input int offset, output bit same);
   value = rnd();
   target = first_start + start_gap + offset;
   if (kind == START_CODE_RAM)
-    apb_timed(1'b1, CODE_RAM_BASE + 14'((code_slots - 1) * CODE_SLOT_BYTES + word * 4), value, target, rdata,
-              error, done);
+    apb_timed(1'b1, CODE_RAM_BASE + 14'((code_slots - 1) * CODE_SLOT_BYTES + word * 4), value,
+              target, rdata, error, done);
   else if (kind == START_CONFIG)
     apb_timed(1'b1, REG_IF_STEP, cfg_if_step + 2 * DOPPLER_STEP_250HZ, target, rdata, error, done);
   if (kind != START_CALIBRATE) check(!error, $sformatf("%s: PSLVERR", what));
