@@ -20,3 +20,6 @@ name marks that test as an expected failure of ``make test``.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests ``random_s1``, ``random_s2`` and ``random_large_s3`` abort many of their jobs: of 36 and 28 records in the two small-build runs, 16 and 23 finished normally.
 - Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``. Each mutant is built and linted in its own copy of the tree, so ``make mutants`` is the longest step of the continuous-integration run. A clean clone took 35 minutes for the whole run (17 of them for the mutants) on a machine shared with a layout run, above the half-hour aim.
+- The interface specification gives no length for the core's release sequence, so the top-level testbench checks ``s_apb_pready`` low only after the clk edges at which any reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises). It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
+- The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
+- The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
