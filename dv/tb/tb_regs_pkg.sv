@@ -186,7 +186,7 @@ package tb_regs_pkg;
   localparam logic [1:0] KIND_ABORT = 2'd2;
   localparam logic [1:0] KIND_CAPTURE_ERROR = 2'd3;
 
-  // NCO step of 250 Hz (Resampling)
+  // carrier step of 250 Hz
   localparam int DOPPLER_STEP_250HZ = 65600;
 
 endpackage
