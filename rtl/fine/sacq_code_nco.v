@@ -36,9 +36,9 @@ module sacq_code_nco #(
 );
 
   // The rate 2^28 + (dc x 10,905 + 128) / 2^8 stays below 2^29 for every
-  // 16-bit dc, so 29 bits hold it, and four steps stay below one chip.
+  // 16-bit dc, so 29 bits hold it, and eight rate steps stay below one chip.
   localparam RATE_W = 29;
-  localparam MULTIPLE_W = RATE_W + $clog2(PARALLEL);
+  localparam MULTIPLES = 2 * PARALLEL;
   localparam K_W = 15;
   localparam PRODUCT_W = DOPPLER_W + K_W - 1;
   localparam ROUND_SHIFT = 8;
@@ -101,24 +101,24 @@ module sacq_code_nco #(
     end
   end
 
-  wire [PARALLEL*MULTIPLE_W-1:0] multiples;
+  wire [MULTIPLES*FRAC_W-1:0] multiples;
 
   genvar k;
-  assign multiples[MULTIPLE_W-1:0] = {{(MULTIPLE_W - RATE_W) {1'b0}}, rate_reg};
+  assign multiples[FRAC_W-1:0] = {{(FRAC_W - RATE_W) {1'b0}}, rate_reg};
 
   generate
-    for (k = 2; k <= PARALLEL; k = k + 1) begin : g_multiple
-      localparam [MULTIPLE_W-1:0] FACTOR = k;
+    for (k = 2; k <= MULTIPLES; k = k + 1) begin : g_multiple
+      localparam [FRAC_W-1:0] FACTOR = k;
 
-      reg [MULTIPLE_W-1:0] multiple_reg;
+      reg [FRAC_W-1:0] multiple_reg;
 
       always @(posedge clk) begin
         if (setup_reg[1]) begin
-          multiple_reg <= {{(MULTIPLE_W - RATE_W) {1'b0}}, rate_reg} * FACTOR;
+          multiple_reg <= {{(FRAC_W - RATE_W) {1'b0}}, rate_reg} * FACTOR;
         end
       end
 
-      assign multiples[(k-1)*MULTIPLE_W+:MULTIPLE_W] = multiple_reg;
+      assign multiples[(k-1)*FRAC_W+:FRAC_W] = multiple_reg;
     end
   endgenerate
 
@@ -181,29 +181,34 @@ module sacq_code_nco #(
   wire [FRAC_W-1:0] start_frac = -frac_reg;
 
   // phase accumulator, one chip crossing at most per step
-  reg  [FRAC_W-1:0] phase_frac_reg;
-  reg  [CHIP_W-1:0] chip_reg;
-  reg               ready_reg;
-  wire [PARALLEL:0] crossed;
-  wire [FRAC_W-1:0] frac_next;
+  reg  [  FRAC_W-1:0] phase_frac_reg;
+  reg  [  CHIP_W-1:0] chip_reg;
+  reg  [PARALLEL-1:0] crossing_reg;
+  reg                 ready_reg;
+  wire [PARALLEL-1:0] start_crossing;
+  wire [PARALLEL-1:0] step_crossing;
 
-  assign crossed[0] = 1'b0;
-
+  // The crossings of a step are registered with the step before it, from the
+  // phase plus (PARALLEL + k) times the rate, so that selecting the chips and
+  // moving the word window start from flops. A step that already crosses at
+  // PARALLEL times the rate leaves no crossing to the next one.
   generate
     for (k = 1; k <= PARALLEL; k = k + 1) begin : g_phase
-      wire [FRAC_W:0] frac_sum = {1'b0, phase_frac_reg} +
-          {{(FRAC_W + 1 - MULTIPLE_W) {1'b0}}, multiples[(k-1)*MULTIPLE_W+:MULTIPLE_W]};
+      wire [FRAC_W-1:0] multiple = multiples[(k-1)*FRAC_W+:FRAC_W];
+      wire [FRAC_W-1:0] multiple_ahead = multiples[(PARALLEL+k-1)*FRAC_W+:FRAC_W];
+      wire [  FRAC_W:0] start_margin = {1'b0, multiple} - {1'b0, frac_reg};
+      wire [  FRAC_W:0] ahead_sum = {1'b0, phase_frac_reg} + {1'b0, multiple_ahead};
 
-      assign crossed[k] = frac_sum[FRAC_W];
-
-      if (k == PARALLEL) begin : g_last
-        assign frac_next = frac_sum[FRAC_W-1:0];
-      end
+      // the start phase -f crosses where k times the rate reaches f, unless f is 0
+      assign start_crossing[k-1] = ~frac_zero & ~start_margin[FRAC_W];
+      assign step_crossing[k-1]  = ahead_sum[FRAC_W] & ~crossing_reg[PARALLEL-1];
     end
   endgenerate
 
-  wire advance = crossed[PARALLEL];
-  wire [CHIP_W-1:0] chip_up = (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + 1'b1;
+  wire [  FRAC_W-1:0] frac_next = phase_frac_reg + multiples[(PARALLEL-1)*FRAC_W+:FRAC_W];
+  wire [PARALLEL-1:0] crossed = {crossing_reg[PARALLEL-2:0], 1'b0};
+  wire                advance = crossing_reg[PARALLEL-1];
+  wire [  CHIP_W-1:0] chip_up = (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -219,8 +224,10 @@ module sacq_code_nco #(
     if (setup_reg[SETUP_STAGES-1]) begin
       phase_frac_reg <= start_frac;
       chip_reg       <= start_chip;
+      crossing_reg   <= start_crossing;
     end else if (step) begin
       phase_frac_reg <= frac_next;
+      crossing_reg   <= step_crossing;
       if (advance) begin
         chip_reg <= chip_up;
       end
