@@ -32,6 +32,7 @@ module sacq_fine_checker (
     step,
     chip,
     phase_frac,
+    crossing,
     rate,
     total_valid,
     total_whole,
@@ -72,6 +73,7 @@ module sacq_fine_checker (
   localparam integer SNAP_RETURN = BANK_READ_LATENCY + 1;
   localparam integer FLUSH_CYCLES = 16;
   localparam longint CODE_PERIOD = longint'(CODE_CHIPS) << CODE_PHASE_FRAC_W;
+  localparam longint CHIP_ONE = longint'(1) << CODE_PHASE_FRAC_W;
   localparam longint ACC_LIMIT = longint'(1) << (FINE_ACC_W - 1);
 
   input wire clk;
@@ -107,6 +109,7 @@ module sacq_fine_checker (
   input wire step;
   input wire [CHIP_W-1:0] chip;
   input wire [CODE_PHASE_FRAC_W-1:0] phase_frac;
+  input wire [FINE_PARALLEL-1:0] crossing;
   input wire [NCO_W-1:0] rate;
   input wire total_valid;
   input wire [TOTAL_WHOLE_W-1:0] total_whole;
@@ -281,6 +284,21 @@ module sacq_fine_checker (
         step_phase >> CODE_PHASE_FRAC_W,
         step_phase[CODE_PHASE_FRAC_W-1:0]
     );
+
+  // chip edges within a step, bit k where the phase plus k + 1 rates crosses one
+  logic [FINE_PARALLEL-1:0] model_crossing;
+
+  always_comb begin
+    for (int k = 0; k < FINE_PARALLEL; k++) begin
+      model_crossing[k] = longint'(step_phase[CODE_PHASE_FRAC_W-1:0]) +
+          longint'(k + 1) * model_rate >= CHIP_ONE;
+    end
+  end
+
+  a_code_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      model_job && step |-> crossing == model_crossing)
+  else $error("fine chip crossings at step %0d are %b, expected %b", model_steps, crossing, model_crossing);
 
   // code words as they were read, for the taps below
   int unsigned                           word_queue [                      $];
@@ -502,6 +520,7 @@ bind sacq_fine sacq_fine_checker u_fine_checker (
     .step            (step),
     .chip            (u_code_nco.chip_reg),
     .phase_frac      (u_code_nco.phase_frac_reg),
+    .crossing        (u_code_nco.crossing_reg),
     .rate            ({3'b000, u_code_nco.rate_reg}),
     .total_valid     (u_code_nco.setup_reg[4]),
     .total_whole     (u_code_nco.total_whole),
