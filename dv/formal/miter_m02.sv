@@ -189,6 +189,11 @@ module miter_m02 (
     assert (gold.u_code_nco.g_multiple[2].multiple_reg == gate.u_code_nco.g_multiple[2].multiple_reg);
     assert (gold.u_code_nco.g_multiple[3].multiple_reg == gate.u_code_nco.g_multiple[3].multiple_reg);
     assert (gold.u_code_nco.g_multiple[4].multiple_reg == gate.u_code_nco.g_multiple[4].multiple_reg);
+    assert (gold.u_code_nco.g_multiple[5].multiple_reg == gate.u_code_nco.g_multiple[5].multiple_reg);
+    assert (gold.u_code_nco.g_multiple[6].multiple_reg == gate.u_code_nco.g_multiple[6].multiple_reg);
+    assert (gold.u_code_nco.g_multiple[7].multiple_reg == gate.u_code_nco.g_multiple[7].multiple_reg);
+    assert (gold.u_code_nco.g_multiple[8].multiple_reg == gate.u_code_nco.g_multiple[8].multiple_reg);
+    assert (gold.u_code_nco.crossing_reg == gate.u_code_nco.crossing_reg);
     assert (gold.u_code_nco.slice_0_reg == gate.u_code_nco.slice_0_reg);
     assert (gold.u_code_nco.slice_1_reg == gate.u_code_nco.slice_1_reg);
     assert (gold.u_code_nco.slice_2_reg == gate.u_code_nco.slice_2_reg);
