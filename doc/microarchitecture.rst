@@ -286,7 +286,7 @@ One command is one candidate: ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_slot``, 
 
 The bank takes ``FINE_PARALLEL`` (4) consecutive samples a cycle, a quarter of a chip. The code oscillator produces four chips a cycle into a delay line of ``FINE_LINE`` (38) chips, and sample k of a group meets tap j at line position 3 - k + j. Four rate steps stay below one chip, so a step crosses at most one chip edge and the oscillator keeps only the code word of the current chip and the word after it. Its pre-roll is ``FINE_PREROLL`` (9) steps of four chips ahead of sample 0, two chips more than tap 34 needs, and the two oldest chips leave the line unused. The chip crossings of a step are registered by the step before it, as the carries of that step's phase plus 5 to 8 times the rate, and are cleared where that step itself crosses at 4 times the rate. Eight rate steps also stay below one chip, so a step that crosses at 4 times the rate leaves no crossing to the next. The crossings of the first step come from the start phase -f, which crosses at sample k where k times the rate reaches f (never for f = 0). Chip selection and the word window therefore start from registers. The rate and its multiples up to 8 are computed when a command loads. The three carrier oscillators each produce four phases a cycle from 2, 3 and 4 times their step, which are computed when a command loads. Every one of the 105 cells adds the four signed products of its row's mixed samples and its taps' chips in a registered pre-add (within +-24) ahead of its accumulator. A bank word holds 16 groups of four samples (12 in the last word of a bank), so a group never straddles two words or two banks. A millisecond of one candidate takes 4,092 cycles. After each millisecond the accumulators are copied into a shadow chain and squared through one multiplier pair (105 cycles) while the next millisecond accumulates, so the input never stalls at a dump.
 
-The bank accepts the next command once the previous command's last group has been taken and none of its reads is outstanding. The candidates of a job therefore follow each other with only the command setup and the pre-roll between them, while the last dump and the result of the previous candidate drain. Results leave one per command and in command order from a single result register, and the result of command c must be taken before command c + 1 reaches its own. The sample reader holds the bank word in use and requests up to two more ahead, so a read that waits behind the resampler costs no cycle. Read addresses and the code slot change only when a new request is raised, the result only when its valid rises, and the cell operands only with a valid group. With reads granted at once, a candidate takes M x 4,092 + 23 to 28 cycles from one acceptance to the next, and its result follows M x 4,092 + 137 cycles after acceptance, 115 cycles after its last group (``make test TESTS=fine``).
+The bank accepts the next command once the previous command's last group has been taken and none of its reads is outstanding. The candidates of a job therefore follow each other with only the command setup and the pre-roll between them, while the last dump and the result of the previous candidate drain. Results leave one per command and in command order from a single result register, and the result of command c must be taken before command c + 1 reaches its own. The sample reader holds the bank word in use and requests up to two more ahead, so a read that waits behind the resampler costs no cycle. Read addresses and the code slot change only when a new request is raised, the result only when its valid rises, and the cell operands only with a valid group. With reads granted at once, a candidate takes M x 4,092 + 23 to 28 cycles from one acceptance to the next, and its result follows M x 4,092 + 138 cycles after acceptance (``make test TESTS=fine``).
 
 Registers and sequencer (``sacq_regs``, ``sacq_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
