@@ -146,6 +146,18 @@ module sacq_fft (
 
   wire                          advance = busy_reg;
 
+  // A delay-line RAM loads its read register at the edge after a read, so
+  // busy stays high for one edge after the pipeline stops.
+  reg                           busy_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      busy_tail_reg <= 1'b0;
+    end else begin
+      busy_tail_reg <= busy_reg;
+    end
+  end
+
   // descriptors wait here from the first input sample to the first output sample
   wire                          head_valid;
   wire [      DESCRIPTOR_W-1:0] head_descriptor;
@@ -353,7 +365,7 @@ module sacq_fft (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign awake = (&pair_awake) & last_awake;
-  assign busy = busy_reg;
+  assign busy = busy_reg || busy_tail_reg;
   assign m_forward_valid = out_valid[0];
   assign m_forward_first = out_first[0];
   assign m_forward_last = out_last[0];
