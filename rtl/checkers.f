@@ -12,5 +12,6 @@ rtl/spectrum/sacq_spectrum_idle_checker.sv
 rtl/detector/sacq_detector_checker.sv
 rtl/detector/sacq_detector_idle_checker.sv
 rtl/fine/sacq_fine_checker.sv
+rtl/fine/sacq_fine_idle_checker.sv
 rtl/seq/sacq_seq_checker.sv
 rtl/seq/sacq_power_checker.sv
