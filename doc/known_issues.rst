@@ -16,7 +16,7 @@ name marks that test as an expected failure of ``make test``.
 - The snapshot and code RAM read ports return their read data to zero in the cycle after each return instead of holding it, because the bank's own read register also serves the other readers. A strict hold needs a return register per read port (128 and 32 flops). The resampler's checker accepts a held value or zero on these inputs.
 - The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.
 - The hold checkers of the gated units sample on each unit's own gated clock, so a change of an input while that clock is stopped is seen only at the unit's next edge. The RAM checker skips the first edge after power-up, which the users' access registers need to leave their power-up state.
-- No assertion checks that the resampler's ``active`` output covers every cycle in which its state can change. A missing term would show in the top-level tests as a stalled or wrong frame.
+- The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests ``random_s1``, ``random_s2`` and ``random_large_s3`` abort many of their jobs: of 36 and 28 records in the two small-build runs, 16 and 23 finished normally.
 - Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``. Each mutant is built and linted in its own copy of the tree, so ``make mutants`` is the longest step of the continuous-integration run. A clean clone took 35 minutes for the whole run (17 of them for the mutants) on a machine shared with a layout run, above the half-hour aim.

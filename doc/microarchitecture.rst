@@ -352,6 +352,8 @@ Each gated unit (resampler, fine bank, and per lane the transform, spectrum unit
 
 The resampler takes ``active`` in place of ``busy``. It accepts the next command as soon as its current frame has left the start delay, reads words of the new frame until its eight-word buffer is full, and then holds the command until the sequencer starts the frame. In the small build it holds set B's first command through the inverse frames of the even rows, and in both builds a code frame waits for the previous job's last inverse frame to start. ``active`` is high only while a word fetch is about to begin, a start travels to the window walk, the walk runs or the three stages behind it hold samples. The resampler's incoming work is an accepted command, a frame start, a granted read request and returned read data, so it is not clocked while it holds a command, waits for a start or a grant, or has reads in flight. The gating moves no frame start.
 
+A bound idle checker per gated unit and per capture half (``sacq_*_idle_checker``) runs on the ungated clock and asserts that in every cycle in which the unit's enable is low, none of its registers would change if the unit were clocked. It compares each control register and counter with its next value, takes a data register through the valid or load flag that loads it, and requires a RAM's sleep input to have held for the ``WAKE_CYCLES`` (4) edges that the RAM's wake-up timer counts.
+
 .. list-table::
    :header-rows: 1
 
