@@ -265,7 +265,7 @@ The input ports hold between samples. In each lane ``sacq_top`` passes the sampl
 
 The latency is the input and output registers, the 2,047 cycles of the delay lines, one cycle for each of the 11 butterflies and 7 for each of the 5 twiddle multipliers. A twiddle multiplier forms the product of ``(a, b)`` and ``(c, d)`` from three real products, ``re = c (a + b) - b (c + d)`` and ``im = c (a + b) + a (d - c)``, which are exact in integers, so the result is the specified one. It takes one cycle for the table, one for the signs, one for the operand sums, one for the partial products, one for the products, one for the sums and one for rounding and saturation. Each operand register feeds one multiply, which keeps its fan-out low enough for the clock.
 
-The input register and the data registers of the butterflies and twiddle multipliers load only with a valid sample, so they hold while no sample comes. The delay lines shift in every cycle in which the pipeline advances. Between its accesses a delay-line RAM sees the address and write enable of its last access and the data of its last write, through reset and flush alike. A flush leaves the RAM pointers where they are, because the delay does not depend on them.
+The input register and the data registers of the butterflies and twiddle multipliers load only with a valid sample, so they hold while no sample comes. The delay lines shift in every cycle in which the pipeline advances. Between its accesses a delay-line RAM sees the address and write enable of its last access and the data of its last write, through reset and flush alike. A flush leaves the RAM pointers where they are, because the delay does not depend on them. ``busy`` stays high for one cycle after the pipeline stops, because a delay-line RAM loads its read register at the edge after its last read.
 
 Spectrum (``sacq_spectrum``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
