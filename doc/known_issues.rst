@@ -16,7 +16,7 @@ name marks that test as an expected failure of ``make test``.
 - The snapshot and code RAM read ports return their read data to zero in the cycle after each return instead of holding it, because the bank's own read register also serves the other readers. A strict hold needs a return register per read port (128 and 32 flops). The resampler's checker accepts a held value or zero on these inputs.
 - The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.
 - The hold checkers of the gated units sample on each unit's own gated clock, so a change of an input while that clock is stopped is seen only at the unit's next edge. The RAM checker skips the first edge after power-up, which the users' access registers need to leave their power-up state.
-- No assertion checks that the resampler's ``active`` output covers every cycle in which its state can change. A missing term would show in the top-level tests as a stalled or wrong frame.
+- The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - ``test:random_large_s3``: the capture checker's assertion ``a_fe_word_hold`` (front-end FIFO word moved without a write) fails about 27 cycles after an abort at ``clk`` cycle 456,553, in the fourth millisecond of a 4 ms capture that followed a core reset in the middle of a 13 ms capture. It fails in Verilator and in the four-state simulator alike. Every record, hit and kept bank of the run still matches the model. Whether every abort during a capture fires it was not checked.
 - The random tests retire 64, 65 and 92 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 56, 61 and 76 are normal results (87%, 94% and 83%), 8, 2 and 13 are aborted and 0, 2 and 3 are capture errors (``make test TESTS='random_s1 random_s2 random_large_s3'``). ``random_s1`` retires no capture-error record and ``random_s2`` has no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.

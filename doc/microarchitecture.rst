@@ -265,7 +265,7 @@ The input ports hold between samples. In each lane ``sacq_top`` passes the sampl
 
 The latency is the input and output registers, the 2,047 cycles of the delay lines, one cycle for each of the 11 butterflies and 7 for each of the 5 twiddle multipliers. A twiddle multiplier forms the product of ``(a, b)`` and ``(c, d)`` from three real products, ``re = c (a + b) - b (c + d)`` and ``im = c (a + b) + a (d - c)``, which are exact in integers, so the result is the specified one. It takes one cycle for the table, one for the signs, one for the operand sums, one for the partial products, one for the products, one for the sums and one for rounding and saturation. Each operand register feeds one multiply, which keeps its fan-out low enough for the clock.
 
-The input register and the data registers of the butterflies and twiddle multipliers load only with a valid sample, so they hold while no sample comes. The delay lines shift in every cycle in which the pipeline advances. Between its accesses a delay-line RAM sees the address and write enable of its last access and the data of its last write, through reset and flush alike. A flush leaves the RAM pointers where they are, because the delay does not depend on them.
+The input register and the data registers of the butterflies and twiddle multipliers load only with a valid sample, so they hold while no sample comes. The delay lines shift in every cycle in which the pipeline advances. Between its accesses a delay-line RAM sees the address and write enable of its last access and the data of its last write, through reset and flush alike. A flush leaves the RAM pointers where they are, because the delay does not depend on them. ``busy`` stays high for one cycle after the pipeline stops, because a delay-line RAM loads its read register at the edge after its last read.
 
 Spectrum (``sacq_spectrum``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -351,6 +351,8 @@ Power (``sacq_power``)
 Each gated unit (resampler, fine bank, and per lane the transform, spectrum unit and detector) is clocked through its own ``sacq_clock_gate``. The power controller runs on the free clock and computes each enable as the OR of the unit's ``busy``, its incoming work, ``flush``, the ``POWER_FORCE`` bit and the core reset, so a unit is clocked in the cycles in which it holds or takes valid data. Incoming work is, for a transform the valid sample at its input, for a spectrum unit a forward frame at its transform's output, an inverse frame start or a flag clear, for a detector an inverse frame at its transform's output, and for the fine bank a command. Forward frames are routed to the spectrum unit and inverse frames to the detector, so each is clocked only for its own frames.
 
 The resampler takes ``active`` in place of ``busy``. It accepts the next command as soon as its current frame has left the start delay, reads words of the new frame until its eight-word buffer is full, and then holds the command until the sequencer starts the frame. In the small build it holds set B's first command through the inverse frames of the even rows, and in both builds a code frame waits for the previous job's last inverse frame to start. ``active`` is high only while a word fetch is about to begin, a start travels to the window walk, the walk runs or the three stages behind it hold samples. The resampler's incoming work is an accepted command, a frame start, a granted read request and returned read data, so it is not clocked while it holds a command, waits for a start or a grant, or has reads in flight. The gating moves no frame start.
+
+A bound idle checker per gated unit and per capture half (``sacq_*_idle_checker``) runs on the ungated clock and asserts that in every cycle in which the unit's enable is low, none of its registers would change if the unit were clocked. It compares each control register and counter with its next value, takes a data register through the valid or load flag that loads it, and requires a RAM's sleep input to have held for the ``WAKE_CYCLES`` (4) edges that the RAM's wake-up timer counts.
 
 .. list-table::
    :header-rows: 1
