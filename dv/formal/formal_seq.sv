@@ -57,11 +57,6 @@ module formal_seq (
 
   `include "sacq_defs.vh"
 
-  localparam integer SLOT_W = 6;
-  localparam integer BLOCK_W = 4;
-  localparam integer ROTATION_W = 4;
-  localparam integer FINE_ROW_W = 2;
-  localparam integer RECORD_W = 32;
   localparam integer SAT_EVENTS = 6;
 
   input wire clk;
@@ -69,7 +64,7 @@ module formal_seq (
   input wire s_job_valid;
   input wire [SEQ_W-1:0] s_job_seq;
   input wire [PRN_W-1:0] s_job_prn;
-  input wire [SLOT_W-1:0] s_job_slot;
+  input wire [CODE_SLOT_W-1:0] s_job_slot;
   input wire [CENTER_W-1:0] s_job_center;
   input wire [ROW_INDEX_W-1:0] s_job_rows;
   input wire [M_W-1:0] s_job_m;
@@ -120,10 +115,10 @@ module formal_seq (
   /* verilator lint_off UNUSEDSIGNAL */
   wire s_job_ready;
   wire m_rec_valid;
-  wire [RECORD_W-1:0] m_rec_word0;
-  wire [RECORD_W-1:0] m_rec_word1;
-  wire [RECORD_W-1:0] m_rec_word2;
-  wire [RECORD_W-1:0] m_rec_word3;
+  wire [RECORD_WORD_W-1:0] m_rec_word0;
+  wire [RECORD_WORD_W-1:0] m_rec_word1;
+  wire [RECORD_WORD_W-1:0] m_rec_word2;
+  wire [RECORD_WORD_W-1:0] m_rec_word3;
   wire busy;
   wire aborting;
   wire abort_done;
@@ -131,8 +126,8 @@ module formal_seq (
   wire capture_error;
   wire m_rs_cmd_valid;
   wire m_rs_cmd_code;
-  wire [SLOT_W-1:0] m_rs_cmd_slot;
-  wire [BLOCK_W-1:0] m_rs_cmd_block;
+  wire [CODE_SLOT_W-1:0] m_rs_cmd_slot;
+  wire [BLOCK_INDEX_W-1:0] m_rs_cmd_block;
   wire [NCO_W-1:0] m_rs_cmd_step_a;
   wire [NCO_W-1:0] m_rs_cmd_step_b;
   wire rs_frame_start;
@@ -144,13 +139,13 @@ module formal_seq (
   wire sp_clear_code;
   wire sp_frame_start;
   wire [LANES-1:0] sp_frame_active;
-  wire [BLOCK_W-1:0] sp_frame_block;
-  wire [LANES*ROTATION_W-1:0] sp_frame_rotation;
+  wire [BLOCK_INDEX_W-1:0] sp_frame_block;
+  wire [LANES*BIN_ROTATION_W-1:0] sp_frame_rotation;
   wire [SHIFT_W-1:0] sp_frame_prod_shift;
   wire [LANES*TAG_W-1:0] sp_frame_tag;
   wire [SCHEDULE_W-1:0] sp_frame_schedule;
   wire m_fine_valid;
-  wire [SLOT_W-1:0] m_fine_slot;
+  wire [CODE_SLOT_W-1:0] m_fine_slot;
   wire [M_W-1:0] m_fine_m;
   wire [CODE_PHASE_SAMPLE_W-1:0] m_fine_start;
   wire [DOPPLER_W-1:0] m_fine_doppler;
@@ -180,7 +175,7 @@ module formal_seq (
   end
 
   // the job queue holds its head until it is taken
-  localparam integer JOB_W = SEQ_W + PRN_W + SLOT_W + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
+  localparam integer JOB_W = SEQ_W + PRN_W + CODE_SLOT_W + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
 
   reg              job_waiting;
   reg  [JOB_W-1:0] job_last;

@@ -22,7 +22,6 @@ module miter_m02 (
   localparam integer SLOT_W = 6;
   localparam integer BANK_W = 4;
   localparam integer WORD_INDEX_W = 5;
-  localparam integer FINE_ROW_W = 2;
   localparam integer PEAK_LSB = 5;
   localparam integer TAP_LSB = PEAK_LSB + FINE_SUM_W;
   localparam integer ROW_LSB = TAP_LSB + FINE_TAP_W;

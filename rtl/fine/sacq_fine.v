@@ -33,7 +33,6 @@ module sacq_fine (
 
   localparam BANK_W = 4;
   localparam WORD_INDEX_W = 5;
-  localparam FINE_ROW_W = 2;
   localparam CHIP_W = CODE_PHASE_W - CODE_PHASE_FRAC_W;
   localparam MIX_W = 4;
   localparam GROUP_W = FINE_PARALLEL * SAMPLE_W;

@@ -61,7 +61,6 @@ module sacq_fine_checker (
   localparam SLOT_W = 6;
   localparam BANK_W = 4;
   localparam WORD_INDEX_W = 5;
-  localparam FINE_ROW_W = 2;
   localparam CHIP_W = CODE_PHASE_W - CODE_PHASE_FRAC_W;
   localparam BIT_W = CHIP_W - WORD_INDEX_W;
   localparam MIX_W = 4;

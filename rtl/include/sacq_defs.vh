@@ -66,6 +66,7 @@ localparam integer ROW_CENTER = 10;
 // fine bank
 localparam integer FINE_TAPS = 35;
 localparam integer FINE_ROWS = 3;
+localparam integer FINE_ROW_W = 2;
 localparam integer FINE_HALF_WINDOW = 17;
 localparam integer FINE_ACC_W = 18;
 localparam integer FINE_POWER_W = 35;

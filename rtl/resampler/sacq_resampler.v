@@ -45,7 +45,6 @@ module sacq_resampler (
   `include "sacq_defs.vh"
 
   localparam integer BANK_INDEX_W = 4;
-  localparam integer SLOT_W = 6;
   localparam integer CODE_ADDR_W = $clog2(CODE_WORDS_PER_SLOT);
   localparam integer SAMPLE_INDEX_W = $clog2(SAMPLES_PER_MS);
   localparam integer WINDOW_SAMPLES = 8;
@@ -91,7 +90,7 @@ module sacq_resampler (
   input wire s_cmd_valid;
   output wire s_cmd_ready;
   input wire s_cmd_code;
-  input wire [SLOT_W-1:0] s_cmd_slot;
+  input wire [CODE_SLOT_W-1:0] s_cmd_slot;
   input wire [BANK_INDEX_W-1:0] s_cmd_block;
   input wire [NCO_W-1:0] s_cmd_step_a;
   input wire [NCO_W-1:0] s_cmd_step_b;
@@ -122,7 +121,7 @@ module sacq_resampler (
 
   output wire m_code_valid;
   input wire m_code_ready;
-  output wire [SLOT_W-1:0] m_code_slot;
+  output wire [CODE_SLOT_W-1:0] m_code_slot;
   output wire [CODE_ADDR_W-1:0] m_code_word;
   input wire s_code_rvalid;
   input wire [CODE_WORD_W-1:0] s_code_rdata;
@@ -132,7 +131,7 @@ module sacq_resampler (
   reg cmd_fetched_reg;
   reg cmd_started_reg;
   reg cmd_code_reg;
-  reg [SLOT_W-1:0] cmd_slot_reg;
+  reg [CODE_SLOT_W-1:0] cmd_slot_reg;
   reg [BANK_INDEX_W-1:0] cmd_block_reg;
   reg cmd_restart_reg;
   reg [NCO_W-1:0] cmd_step_a_reg;
@@ -188,7 +187,7 @@ module sacq_resampler (
   reg fetch_code_reg;
   reg [BANK_INDEX_W-1:0] snap_bank_reg;
   reg [BANK_ADDR_W-1:0] snap_addr_reg;
-  reg [SLOT_W-1:0] code_slot_reg;
+  reg [CODE_SLOT_W-1:0] code_slot_reg;
   reg [CODE_ADDR_W-1:0] code_word_reg;
   reg [COUNT_W-1:0] reserved_reg;
   reg [COUNT_W-1:0] outstanding_reg;
@@ -231,7 +230,7 @@ module sacq_resampler (
     if (!rst_n) begin
       snap_bank_reg <= {BANK_INDEX_W{1'b0}};
       snap_addr_reg <= {BANK_ADDR_W{1'b0}};
-      code_slot_reg <= {SLOT_W{1'b0}};
+      code_slot_reg <= {CODE_SLOT_W{1'b0}};
       code_word_reg <= {CODE_ADDR_W{1'b0}};
     end else begin
       if (fetch_take && !cmd_code_reg) begin

@@ -55,12 +55,9 @@ module sacq_resampler_checker (
   parameter LANES = 1;
   parameter COUNT_W = 4;
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANK_INDEX_W = 4;
-  localparam integer SLOT_W = 6;
   localparam integer CODE_ADDR_W = $clog2(CODE_WORDS_PER_SLOT);
   localparam integer OUTPUT_LIMIT = 48;
   localparam integer BUFFER_WORDS = 8;
@@ -73,7 +70,7 @@ module sacq_resampler_checker (
   input wire s_cmd_valid;
   input wire s_cmd_ready;
   input wire s_cmd_code;
-  input wire [SLOT_W-1:0] s_cmd_slot;
+  input wire [CODE_SLOT_W-1:0] s_cmd_slot;
   input wire [BANK_INDEX_W-1:0] s_cmd_block;
   input wire [NCO_W-1:0] s_cmd_step_a;
   input wire [NCO_W-1:0] s_cmd_step_b;
@@ -100,7 +97,7 @@ module sacq_resampler_checker (
   input wire [BANK_WORD_W-1:0] s_snap_rdata;
   input wire m_code_valid;
   input wire m_code_ready;
-  input wire [SLOT_W-1:0] m_code_slot;
+  input wire [CODE_SLOT_W-1:0] m_code_slot;
   input wire [CODE_ADDR_W-1:0] m_code_word;
   input wire s_code_rvalid;
   input wire [CODE_WORD_W-1:0] s_code_rdata;

@@ -59,7 +59,6 @@ module sacq_retire (
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
   localparam integer LIST_START_W = FINE_CANDIDATES * CODE_PHASE_SAMPLE_W;
   localparam integer LIST_DOPPLER_W = FINE_CANDIDATES * DOPPLER_W;
-  localparam integer FINE_ROW_W = 2;
   localparam integer NOISE_A_W = FINE_SUM_W;
   localparam integer NOISE_B_W = NOISE_K_W;
   localparam integer NOISE_PRODUCT_W = NOISE_A_W + NOISE_B_W;

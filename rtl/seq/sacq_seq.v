@@ -98,7 +98,6 @@ module sacq_seq (
 
   localparam integer ENTRIES = 2;
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
-  localparam integer FINE_ROW_W = 2;
   localparam integer SAT_EVENTS = 6;
 
   input wire clk;

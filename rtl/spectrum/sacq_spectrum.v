@@ -43,13 +43,9 @@ module sacq_spectrum (
   parameter BANKS = 4;
   parameter HAS_CODE = 1;
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BLOCK_W = 4;
   localparam integer TYPE_W = 2;
-  localparam integer ROTATION_W = 4;
   localparam integer WORD_W = 2 * DATA_W;
   localparam integer PRODUCT_W = 2 * DATA_W;
   localparam integer HALF_W = DATA_W / 2;
@@ -64,7 +60,7 @@ module sacq_spectrum (
 
   localparam integer LAST_INDEX = FFT_N - 1;
   localparam [FFT_LOG2-1:0] LAST_BIN = LAST_INDEX[FFT_LOG2-1:0];
-  localparam [BLOCK_W:0] BANK_COUNT = BANKS[BLOCK_W:0];
+  localparam [BLOCK_INDEX_W:0] BANK_COUNT = BANKS[BLOCK_INDEX_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -89,8 +85,8 @@ module sacq_spectrum (
 
   input wire frame_start;
   input wire frame_active;
-  input wire [BLOCK_W-1:0] frame_block;
-  input wire [ROTATION_W-1:0] frame_rotation;
+  input wire [BLOCK_INDEX_W-1:0] frame_block;
+  input wire [BIN_ROTATION_W-1:0] frame_rotation;
   input wire [SHIFT_W-1:0] frame_prod_shift;
   input wire [TAG_W-1:0] frame_tag;
   input wire [SCHEDULE_W-1:0] frame_schedule;
@@ -117,14 +113,14 @@ module sacq_spectrum (
 
   // forward frame capture
   wire [TYPE_W-1:0] input_type = s_tag[TAG_TYPE_LSB+:TYPE_W];
-  wire [BLOCK_W-1:0] input_block = s_tag[TAG_BLOCK_LSB+:BLOCK_W];
+  wire [BLOCK_INDEX_W-1:0] input_block = s_tag[TAG_BLOCK_LSB+:BLOCK_INDEX_W];
   wire input_code = (input_type == FRAME_CODE) && (HAS_CODE != 0);
   wire input_signal = (input_type == FRAME_SIGNAL) && ({1'b0, input_block} < BANK_COUNT);
   wire first_taken = s_valid && s_first && (input_code || input_signal);
 
   reg in_frame_reg;
   reg in_code_reg;
-  reg [BLOCK_W-1:0] in_block_reg;
+  reg [BLOCK_INDEX_W-1:0] in_block_reg;
 
   wire sample_taken = !flush && (first_taken || (s_valid && !s_first && in_frame_reg));
 
@@ -157,12 +153,12 @@ module sacq_spectrum (
 
   // write register
   wire write_code_next = s_first ? input_code : in_code_reg;
-  wire [BLOCK_W-1:0] write_block_next = s_first ? input_block : in_block_reg;
+  wire [BLOCK_INDEX_W-1:0] write_block_next = s_first ? input_block : in_block_reg;
 
   reg write_valid_reg;
   reg write_last_reg;
   reg write_code_reg;
-  reg [BLOCK_W-1:0] write_block_reg;
+  reg [BLOCK_INDEX_W-1:0] write_block_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -191,7 +187,7 @@ module sacq_spectrum (
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_flag
-      localparam [BLOCK_W-1:0] BANK_INDEX = bank;
+      localparam [BLOCK_INDEX_W-1:0] BANK_INDEX = bank;
 
       always @(posedge clk) begin
         if (!rst_n || flush || clear_bank[bank]) begin
@@ -219,8 +215,8 @@ module sacq_spectrum (
   wire begin_read;
   wire begin_active;
   wire begin_export;
-  wire [BLOCK_W-1:0] begin_block;
-  wire [ROTATION_W-1:0] begin_rotation;
+  wire [BLOCK_INDEX_W-1:0] begin_block;
+  wire [BIN_ROTATION_W-1:0] begin_rotation;
   wire [SHIFT_W-1:0] begin_shift;
   wire start_pending;
 
@@ -239,8 +235,8 @@ module sacq_spectrum (
       reg [START_DELAY-1:0] start_delay_reg;
       reg active_reg;
       reg export_reg;
-      reg [BLOCK_W-1:0] block_reg;
-      reg [ROTATION_W-1:0] rotation_reg;
+      reg [BLOCK_INDEX_W-1:0] block_reg;
+      reg [BIN_ROTATION_W-1:0] rotation_reg;
       reg [SHIFT_W-1:0] shift_reg;
       integer stage;
 
@@ -291,7 +287,7 @@ module sacq_spectrum (
   // those where only the other lane outputs.
   reg read_run_reg;
   reg read_active_reg;
-  reg [BLOCK_W-1:0] read_block_reg;
+  reg [BLOCK_INDEX_W-1:0] read_block_reg;
   reg [SHIFT_W-1:0] read_shift_reg;
   reg [FFT_LOG2-1:0] read_bin_reg;
   reg [FFT_LOG2-1:0] read_addr_reg;
@@ -301,10 +297,10 @@ module sacq_spectrum (
   wire signal_read = read_run_reg && read_active_reg;
   wire read_run_next = read_begin || (read_run_reg && !read_last);
   wire read_active_next = read_begin ? begin_active : read_active_reg;
-  wire [BLOCK_W-1:0] read_block_next = read_begin ? begin_block : read_block_reg;
+  wire [BLOCK_INDEX_W-1:0] read_block_next = read_begin ? begin_block : read_block_reg;
   wire [FFT_LOG2-1:0] read_bin_next = read_begin ? {FFT_LOG2{1'b0}} : read_bin_reg + 1'b1;
   wire [FFT_LOG2-1:0] read_addr_next = read_begin ?
-      {{(FFT_LOG2 - ROTATION_W) {begin_rotation[ROTATION_W-1]}}, begin_rotation} :
+      {{(FFT_LOG2 - BIN_ROTATION_W) {begin_rotation[BIN_ROTATION_W-1]}}, begin_rotation} :
       read_addr_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -342,7 +338,7 @@ module sacq_spectrum (
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      localparam [BLOCK_W-1:0] BANK_INDEX = bank;
+      localparam [BLOCK_INDEX_W-1:0] BANK_INDEX = bank;
       wire write_next = rst_n && sample_taken && !write_code_next &&
           (write_block_next == BANK_INDEX);
       wire read_next = signal_read_next && (read_block_next == BANK_INDEX);

@@ -45,13 +45,9 @@ module sacq_spectrum_checker (
   parameter BANKS = 4;
   parameter HAS_CODE = 1;
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sacq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BLOCK_W = 4;
   localparam integer TYPE_W = 2;
-  localparam integer ROTATION_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -70,8 +66,8 @@ module sacq_spectrum_checker (
   input wire code_written;
   input wire frame_start;
   input wire frame_active;
-  input wire [BLOCK_W-1:0] frame_block;
-  input wire [ROTATION_W-1:0] frame_rotation;
+  input wire [BLOCK_INDEX_W-1:0] frame_block;
+  input wire [BIN_ROTATION_W-1:0] frame_rotation;
   input wire [SHIFT_W-1:0] frame_prod_shift;
   input wire [TAG_W-1:0] frame_tag;
   input wire [SCHEDULE_W-1:0] frame_schedule;
@@ -92,10 +88,10 @@ module sacq_spectrum_checker (
   input wire read_run;
   input wire read_last;
   input wire signal_read;
-  input wire [BLOCK_W-1:0] read_block;
+  input wire [BLOCK_INDEX_W-1:0] read_block;
   input wire write_valid;
   input wire write_code;
-  input wire [BLOCK_W-1:0] write_block;
+  input wire [BLOCK_INDEX_W-1:0] write_block;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -103,7 +99,7 @@ module sacq_spectrum_checker (
   default disable iff (!rst_n || flush);
 
   wire [TYPE_W-1:0] input_type = s_tag[TAG_TYPE_LSB+:TYPE_W];
-  wire [BLOCK_W-1:0] input_block = s_tag[TAG_BLOCK_LSB+:BLOCK_W];
+  wire [BLOCK_INDEX_W-1:0] input_block = s_tag[TAG_BLOCK_LSB+:BLOCK_INDEX_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BANKS-1:0] block_flags = bank_written >> frame_block;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -193,7 +189,7 @@ module sacq_spectrum_checker (
   // forward sample, the frame fields outside a start, and on lane 1 the
   // code spectrum outside the cycle that registers it.
   localparam integer SAMPLE_INPUTS_W = 2 + FFT_LOG2 + 2 * DATA_W + TAG_W;
-  localparam integer FRAME_INPUTS_W = 2 + BLOCK_W + ROTATION_W + SHIFT_W + TAG_W + SCHEDULE_W;
+  localparam integer FRAME_INPUTS_W = 2 + BLOCK_INDEX_W + BIN_ROTATION_W + SHIFT_W + TAG_W + SCHEDULE_W;
 
   wire [SAMPLE_INPUTS_W-1:0] sample_inputs = {s_first, s_last, s_index, s_re, s_im, s_tag};
   wire [FRAME_INPUTS_W-1:0] frame_inputs = {frame_active, export_code, frame_block, frame_rotation,
