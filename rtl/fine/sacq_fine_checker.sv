@@ -290,7 +290,7 @@ module sacq_fine_checker (
   always_comb begin
     for (int k = 0; k < FINE_PARALLEL; k++) begin
       model_crossing[k] = longint'(step_phase[CODE_PHASE_FRAC_W-1:0]) +
-          longint'(k + 1) * model_rate >= CHIP_ONE;
+          (longint'(k) + 64'sd1) * model_rate >= CHIP_ONE;
     end
   end
 
