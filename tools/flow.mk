@@ -79,7 +79,9 @@ synth-one: FORCE
 
 # simulation
 POPPY_OPTIONS ?=
-POPPY_SIM = $(POPPY) sim $(POPPY_OPTIONS) -f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP) --seed $(SEED) \
+SIM_THREADS ?=
+POPPY_SIM = $(POPPY) sim $(POPPY_OPTIONS) $(if $(SIM_THREADS),--threads $(SIM_THREADS)) \
+	-f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP) --seed $(SEED) \
 	$(if $(filter 1,$(RANDINIT)),--two-state=random:$(SEED) --two-state-module $(DUT)) \
 	$(if $(DPI_SRCS),-sv_lib $(abspath $(DPI_LIB))) \
 	$(if $(filter 1,$(WAVES)),-vcd $(SIM_OUT)/waves.vcd) $(SIM_PLUSARGS)
