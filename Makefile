@@ -61,9 +61,12 @@ lint-slang-%: FORCE
 	@echo "lint: slang $* with checkers"
 	$(SLANG_LINT) --top $* -f $(MODEL_LIST) -f rtl/$*.f -f $(CHECKER_LIST)
 
-# tests
+# tests, with the Verilator testbenches built for coverage so that make coverage needs no second run
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage
+
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests $(foreach name,$(TESTS),'$(name)')
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests --coverage $(COVERAGE_DIR) \
+		$(foreach name,$(TESTS),'$(name)')
 
 # testbenches
 TB ?=
@@ -144,9 +147,8 @@ pnr:
 	$(PYTHON) syn/check_layout.py $(foreach build,$(PNR_BUILDS),$(call pnr_reports,$(build))) || failed="$$failed criteria"; \
 	[[ -z "$$failed" ]] || { echo "pnr: failed:$$failed" >&2; exit 1; }
 
-# coverage of the simulator tests: each rebuilt with line and user coverage into its own folder
+# coverage builds go to their own folder, apart from the builds of make sim
 COVERAGE ?= 0
-COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 
 ifeq ($(COVERAGE),1)
 VL_DIR = $(COVERAGE_DIR)/vl/$(TB)
@@ -155,8 +157,8 @@ VL_BUILD += --coverage-line --coverage-user --output-split-cfuncs 500
 VL_RUN += +verilator+coverage+file+$(COVERAGE_DIR)/data/$(or $(TEST_NAME),sim).$(TB).s$(SEED).$$$$.dat
 endif
 
-coverage:
-	$(PYTHON) dv/coverage/run.py --jobs $(NPROC) --out $(COVERAGE_DIR)
+coverage: test
+	$(PYTHON) dv/coverage/run.py --out $(COVERAGE_DIR) --results $(BUILD_DIR)/tests/results.txt
 
 # proofs, then the same properties in both simulators
 FORMAL_SIM = $(MAKE) sim TB=tb_formal TB_LIST=dv/formal/tb_formal.f SEED=1 EXPECT="tb_formal: PASSED"

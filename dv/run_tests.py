@@ -17,6 +17,7 @@ NAME_RE = re.compile(r"^[A-Za-z0-9][A-Za-z0-9_.-]*$")
 KNOWN_RE = re.compile(r"test:([A-Za-z0-9][A-Za-z0-9_.-]*)")
 TAIL_LINES = 30
 KILL_GRACE_S = 5
+RESULTS = "results.txt"
 
 # a nested make must not join the jobserver of the make that started us
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
@@ -90,9 +91,10 @@ def stop_group(process):
 
 
 class Runner:
-    def __init__(self, log_dir, known):
+    def __init__(self, log_dir, known, coverage_dir):
         self.log_dir = log_dir
         self.known = known
+        self.coverage_dir = coverage_dir
         self.lock = threading.Lock()
         self.running = set()
         self.cancelled = False
@@ -102,6 +104,11 @@ class Runner:
         env = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
         env["TEST_NAME"] = test.name
         env["TEST_LOG"] = str(log_path)
+        # tests run side by side, and a simulator on one thread spends the least CPU time
+        env["SIM_THREADS"] = "1"
+        if self.coverage_dir:
+            env["COVERAGE"] = "1"
+            env["COVERAGE_DIR"] = str(self.coverage_dir)
         start = time.monotonic()
         with open(log_path, "w") as log:
             log.write(f"# {test.name}: {test.command}\n")
@@ -158,20 +165,31 @@ def report(test, outcome, code, elapsed, known, log_path):
     return "failed"
 
 
-def run_all(tests, known, jobs, log_dir):
+def run_all(tests, known, jobs, log_dir, coverage_dir):
     log_dir.mkdir(parents=True, exist_ok=True)
-    runner = Runner(log_dir, known)
+    results_path = log_dir / RESULTS
+    results_path.unlink(missing_ok=True)
+    if coverage_dir:
+        data_dir = coverage_dir / "data"
+        data_dir.mkdir(parents=True, exist_ok=True)
+        for stale in data_dir.glob("*.dat"):
+            stale.unlink()
+    runner = Runner(log_dir, known, coverage_dir)
     counts = {"passed": 0, "failed": 0, "known": 0}
     known_failures = []
+    verdicts = []
+    # the time-out stands for a test's length, so the longest start first and none is left alone at the end
+    ordered = sorted(tests, key=lambda test: -test.timeout)
     executor = ThreadPoolExecutor(max_workers=jobs)
     try:
-        futures = [executor.submit(runner.run, test) for test in tests]
+        futures = [executor.submit(runner.run, test) for test in ordered]
         for future in as_completed(futures):
             test, outcome, code, elapsed = future.result()
             if outcome == "cancelled":
                 continue
             kind = report(test, outcome, code, elapsed, known, log_dir / f"{test.name}.log")
             counts[kind] += 1
+            verdicts.append(f"{test.name} {kind} {elapsed:.1f}")
             if kind == "known":
                 known_failures.append(test.name)
     except KeyboardInterrupt:
@@ -180,6 +198,7 @@ def run_all(tests, known, jobs, log_dir):
         print("interrupted", flush=True)
         raise
     executor.shutdown(wait=True)
+    results_path.write_text("".join(f"{line}\n" for line in sorted(verdicts)))
     return counts, sorted(known_failures)
 
 
@@ -190,6 +209,8 @@ def main(argv=None):
     parser.add_argument("--known", type=Path, default=ROOT / "doc" / "known_issues.rst")
     parser.add_argument("--logs", type=Path, default=ROOT / "build" / "tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", type=Path, metavar="DIR",
+                        help="build the Verilator tests with coverage and write their data to DIR/data")
     args = parser.parse_args(argv)
 
     try:
@@ -214,7 +235,8 @@ def main(argv=None):
         print(f"note: the known issues name test:{name}, which the test list lacks")
 
     jobs = max(1, args.jobs)
-    counts, known_failures = run_all(tests, known, jobs, args.logs)
+    coverage_dir = args.coverage.resolve() if args.coverage else None
+    counts, known_failures = run_all(tests, known, jobs, args.logs, coverage_dir)
     ran = counts["passed"] + counts["failed"] + counts["known"]
     if known_failures:
         print(f"{len(known_failures)} known failures: {' '.join(known_failures)}")

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 
 import argparse
-import os
 import re
 import shlex
 import subprocess
@@ -136,7 +135,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(points, exclusions_path, out_dir):
+def report(points, exclusions_path, out_dir, problems):
     rtl_exclusions, cover_exclusions = read_exclusions(exclusions_path)
     files = design_files()
     built = built_files(out_dir)
@@ -166,7 +165,6 @@ def report(points, exclusions_path, out_dir):
                 key = (line, point.get("n"), point.get("o"))
                 branches[file][key] = branches[file].get(key, 0) + count
 
-    problems = []
     rows = []
     total = {"lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0}
     for file in files:
@@ -241,37 +239,41 @@ def report(points, exclusions_path, out_dir):
     return not problems
 
 
+def read_results(path):
+    """Verdict of each test of the last make test, from the runner's results file."""
+    if not path.exists():
+        raise CoverageError(f"{relative(path)}: missing, make test has not run to its end")
+    verdicts = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 3 or words[1] not in ("passed", "failed", "known"):
+            raise CoverageError(f"{relative(path)}:{number}: unparsed line")
+        verdicts[words[0]] = words[1]
+    return verdicts
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Line, branch and cover point coverage of the RTL.")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--results", type=Path, default=ROOT / "build" / "tests" / run_tests.RESULTS)
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
-    parser.add_argument("--report-only", action="store_true", help="report on the data already in --out")
-    parser.add_argument("names", nargs="*", help="only these simulator tests (a partial run never passes)")
     args = parser.parse_args(argv)
 
     data_dir = args.out / "data"
+    problems = []
     try:
         tests = simulator_tests(run_tests.read_tests(ROOT / "dv" / "tests.list"))
-        if args.names:
-            tests = [test for test in tests if test.name in args.names]
         if not tests:
             raise CoverageError("the test list has no simulator test")
-        if not args.report_only:
-            data_dir.mkdir(parents=True, exist_ok=True)
-            for stale in data_dir.glob("*.dat"):
-                stale.unlink()
-            environment = dict(os.environ, COVERAGE="1", COVERAGE_DIR=str(args.out))
-            status = subprocess.call([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--jobs", str(args.jobs),
-                                      "--logs", str(args.out / "tests")] + [test.name for test in tests],
-                                     cwd=ROOT, env=environment)
-            if status != 0:
-                print("coverage: a test failed, see above")
-        else:
-            status = 0
-        missing = [test.name for test in tests if not list(data_dir.glob(f"{test.name}.*.dat"))]
-        for name in missing:
-            print(f"coverage: no data file from test {name}")
+        verdicts = read_results(args.results)
+        for test in tests:
+            verdict = verdicts.get(test.name)
+            if verdict is None:
+                problems.append(f"test {test.name} did not run")
+            elif verdict == "failed":
+                problems.append(f"test {test.name} failed")
+            if not list(data_dir.glob(f"{test.name}.*.dat")):
+                problems.append(f"no data file from test {test.name}")
         files = sorted(data_dir.glob("*.dat"))
         if not files:
             raise CoverageError("no coverage data")
@@ -280,15 +282,13 @@ def main(argv=None):
                        check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
         subprocess.run(["verilator_coverage", "--annotate", str(args.out / "annotated"), "--annotate-min", "1",
                         str(merged)], check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
-        passed = report(read_data(merged), args.exclusions, args.out)
+        return 0 if report(read_data(merged), args.exclusions, args.out, problems) else 1
     except (CoverageError, OSError, subprocess.CalledProcessError, run_tests.ListError) as error:
-        print(f"coverage: {error}")
-        print("coverage: FAIL")
-        return 1
-    if args.names:
-        print("coverage: FAIL (a partial run)")
-        return 1
-    return 0 if passed and status == 0 and not missing else 1
+        problems.append(str(error))
+    for problem in problems:
+        print(f"coverage: {problem}")
+    print("coverage: FAIL")
+    return 1
 
 
 if __name__ == "__main__":
