@@ -172,8 +172,8 @@ formal:
 # all killed, proved equivalent or waived
 MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common
 
-# each mutant build uses every core itself, so half as many run at once
-MUTANT_JOBS := $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
+# each mutant runs its test on the four-state simulator with one thread
+MUTANT_JOBS ?= $(NPROC)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))

@@ -21,8 +21,9 @@ MAX_WAIVED = 2
 MITER_DEPTH = 4
 MITER_SOLVER = "bitwuzla"
 MITER_TIMEOUT_S = 1800
-LINT = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--default-language", "1800-2017",
-        "+1364-2005ext+v", "-Irtl/include"]
+SIMULATOR = "fourstate"
+# the files that make sim reads, and nothing else of the tree
+RUN_PATHS = ("Makefile", "tools/flow.mk", "rtl", "dv/tb", "dv/model", "dv/harness", "dv/tests")
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
 KILL_GRACE_S = 5
 
@@ -72,27 +73,26 @@ def locate(lines, row):
     return min(matches, key=lambda index: abs(index - number))
 
 
-def copy_tree(target, out_dir):
-    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"], cwd=ROOT, check=True,
-                             capture_output=True).stdout.decode().split("\0")
-    # a build folder that is not ignored (BUILD_DIR=build_x) would otherwise be copied into every tree
-    skipped = None
-    if out_dir.is_relative_to(ROOT) and out_dir != ROOT:
-        skipped = out_dir.relative_to(ROOT).parts[0]
+def copy_tree(target, shared=None):
+    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z", "--"] + list(RUN_PATHS),
+                             cwd=ROOT, check=True, capture_output=True).stdout.decode().split("\0")
     if target.exists():
         shutil.rmtree(target)
     for name in filter(None, listing):
-        if skipped and Path(name).parts[0] == skipped:
-            continue
         source = ROOT / name
         if source.is_file():
             destination = target / name
             destination.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, destination)
+    # the DPI libraries are built once, in the unchanged tree, from sources that no mutant touches;
+    # copy2 keeps their times, so make finds them up to date
+    if shared:
+        shutil.copytree(shared, target / "build" / "dpi", copy_function=shutil.copy2)
 
 
 def run_command(command, cwd, log, timeout):
     environment = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
+    environment["SIM_THREADS"] = "1"
     with open(log, "a") as handle:
         handle.write(f"# {command}\n")
         handle.flush()
@@ -111,24 +111,20 @@ def run_command(command, cwd, log, timeout):
             return None
 
 
-def build_command(command):
-    """The build step of a 'make sim' test, so a build error is told apart from a failed test."""
+def simulator_commands(command):
+    """The build and the run of a 'make sim' test on the four-state simulator, so a build error is told apart
+    from a failed test."""
     try:
-        words = shlex.split(command.split("&&")[0])
+        lexer = shlex.shlex(command, posix=True, punctuation_chars=True)
+        lexer.whitespace_split = True
+        words = list(lexer)
     except ValueError:
         return None
-    if not words or words[0] != "make" or "sim" not in words:
+    if words[:2] != ["make", "sim"] or any(set(word) <= set(lexer.punctuation_chars) for word in words):
         return None
-    words = ["sim-build" if word == "sim" else word for word in words if not word.startswith("EXPECT=")]
-    return shlex.join(words)
-
-
-def lint_commands():
-    commands = []
-    for build in ("sacq_small", "sacq_large"):
-        commands.append(shlex.join(LINT + ["--top-module", build, "-f", "rtl/models/models.f", "-f",
-                                           f"rtl/{build}.f"]))
-    return commands
+    words = [word for word in words if not word.startswith("SIM=")] + [f"SIM={SIMULATOR}"]
+    build = ["make", "sim-build"] + [word for word in words[2:] if not word.startswith("EXPECT=")]
+    return shlex.join(build), shlex.join(words)
 
 
 def equivalence(row, tree, work):
@@ -161,7 +157,7 @@ def equivalence(row, tree, work):
     return status == 0 and "DONE (PASS, rc=0)" in log.read_text(errors="replace")
 
 
-def run_mutant(row, tests, dispositions, out_dir):
+def run_mutant(row, tests, dispositions, out_dir, shared):
     work = out_dir / row["id"]
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
@@ -182,17 +178,17 @@ def run_mutant(row, tests, dispositions, out_dir):
         result["note"] = f"now line {index + 1}"
 
     tree = work / "tree"
-    copy_tree(tree, out_dir)
+    copy_tree(tree, shared)
     indent = re.match(r"^\s*", lines[index]).group(0)
     lines[index] = f"{indent}{row['new']}\n"
     (tree / row["file"]).write_text("".join(lines))
 
     test = tests[row["test"]]
-    for command in lint_commands() + list(filter(None, [build_command(test.command)])):
-        if run_command(command, tree, log, test.timeout) != 0:
-            result["status"] = "build error"
-            return result
-    status = run_command(test.command, tree, log, test.timeout)
+    build, run = simulator_commands(test.command)
+    if run_command(build, tree, log, test.timeout) != 0:
+        result["status"] = "build error"
+        return result
+    status = run_command(run, tree, log, test.timeout)
     if status is None:
         result["status"] = "timeout"
     elif status != 0:
@@ -213,11 +209,17 @@ def run_mutant(row, tests, dispositions, out_dir):
     return result
 
 
-def run_baseline(name, tests, tree, out_dir):
-    """The test on the tree without a fault, so a test that fails on its own is never taken for a kill."""
+def build_baseline(name, tests, tree, out_dir):
     log = out_dir / "baseline" / f"{name}.log"
     log.write_text(f"# {name} without a fault\n")
-    status = run_command(tests[name].command, tree, log, tests[name].timeout)
+    build, _ = simulator_commands(tests[name].command)
+    return run_command(build, tree, log, tests[name].timeout) == 0
+
+
+def run_baseline(name, tests, tree, out_dir):
+    """The test on the tree without a fault, so a test that fails on its own is never taken for a kill."""
+    _, run = simulator_commands(tests[name].command)
+    status = run_command(run, tree, out_dir / "baseline" / f"{name}.log", tests[name].timeout)
     return "passed" if status == 0 else ("timeout" if status is None else "failed")
 
 
@@ -228,7 +230,7 @@ def main(argv=None):
     parser.add_argument("--dispositions", type=Path, default=ROOT / "dv" / "mutants" / "dispositions.txt")
     parser.add_argument("--units", nargs="*", default=[], help="only the mutants of these units")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args(argv)
 
     try:
@@ -245,23 +247,35 @@ def main(argv=None):
         print("mutants: no mutant chosen")
         print("0 passed, 0 failed")
         return 2
+    names = sorted({row["test"] for row in chosen if row["test"] in tests})
+    unusable = [name for name in names if not simulator_commands(tests[name].command)]
+    if unusable:
+        print(f"mutants: {' '.join(unusable)} not a single make sim command, so not run on the {SIMULATOR} simulator")
+        print("0 passed, 0 failed")
+        return 2
 
     args.out = args.out.resolve()
     args.out.mkdir(parents=True, exist_ok=True)
-    def timed(row):
-        start = time.monotonic()
-        result = run_mutant(row, tests, dispositions, args.out)
-        result["seconds"] = f"{time.monotonic() - start:.0f}"
-        return result
-
     start = time.monotonic()
     baseline_tree = args.out / "baseline" / "tree"
-    copy_tree(baseline_tree, args.out)
-    names = sorted({row["test"] for row in chosen if row["test"] in tests})
+    copy_tree(baseline_tree)
+
+    # one after the other, so that a testbench's DPI library is compiled once
+    built = {name: build_baseline(name, tests, baseline_tree, args.out) for name in names}
+    shared = baseline_tree / "build" / "dpi"
+    shared = shared if shared.is_dir() else None
+
+    def timed(row):
+        begin = time.monotonic()
+        result = run_mutant(row, tests, dispositions, args.out, shared)
+        result["seconds"] = f"{time.monotonic() - begin:.0f}"
+        return result
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        waiting = {name: pool.submit(run_baseline, name, tests, baseline_tree, args.out) for name in names}
+        waiting = {name: pool.submit(run_baseline, name, tests, baseline_tree, args.out)
+                   for name in names if built[name]}
         results = list(pool.map(timed, chosen))
-        baseline = {name: future.result() for name, future in waiting.items()}
+        baseline = {name: waiting[name].result() if name in waiting else "build error" for name in names}
     wall = time.monotonic() - start
 
     for result in results:
