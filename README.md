@@ -41,7 +41,7 @@ The test command is
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make elab` lets synthesis read both builds and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list` and ends with a line `N passed, N failed`. `make coverage`, `make formal` and `make mutants` follow, as described in `dv/coverage`, `dv/formal` and `dv/mutants`. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the test command.
+`make lint` runs Verilator and slang on both builds, `make elab` lets synthesis read both builds and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list`, with the Verilator testbenches built for coverage, and ends with a line `N passed, N failed`. `make coverage` merges the coverage data of those runs (it runs `make test` first), and `make formal` and `make mutants` follow, as described in `dv/coverage`, `dv/formal` and `dv/mutants`. The mutants run their tests on the four-state simulator. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the targets of the test command, with the time of each.
 
 | Target | What it does |
 | --- | --- |
