@@ -84,7 +84,8 @@ TB_LIST = dv/tb/$(TB).f
 TB_DPI_LIST = dv/tb/$(TB).dpi
 DPI_SRCS = $(if $(wildcard $(TB_DPI_LIST)),$(call list_paths,$(TB_DPI_LIST)))
 DPI_HEADERS = $(wildcard dv/model/*.h dv/model/*.hpp dv/harness/*.h dv/harness/*.hpp)
-DPI_CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness
+CXX_INCLUDES := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness
+DPI_CXXFLAGS := -O2 $(CXX_INCLUDES)
 DPI_LIB = $(BUILD_DIR)/dpi/$(TB)/dpi.so
 SIM_OUT = $(BUILD_DIR)/sim/$(TB)/$(SIM)_s$(SEED)
 SIM_PLUSARGS = +out_dir=$(SIM_OUT) $(PLUSARGS)
@@ -109,10 +110,13 @@ $(BUILD_DIR)/dpi/%/dpi.so: $$(DPI_SRCS) $$(DPI_HEADERS) $$(TB_DPI_LIST)
 	$(CXX) $(DPI_CXXFLAGS) -shared -fPIC -o $@.$$$$ $(DPI_SRCS) && mv -f $@.$$$$ $@
 
 # Verilator
+# the set-up code that runs once (OPT_SLOW) is left unoptimized, because at -O2
+# the largest of its files took four times as long to compile
 VL_DIR = $(BUILD_DIR)/vl/$(TB)$(if $(filter 1,$(WAVES)),_waves)
+VL_OPT := OPT_FAST=-O2 OPT_GLOBAL=-O2
 VL_BUILD = $(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
 	--default-language 1800-2017 +1364-2005ext+v -I$(INCLUDE_DIR) --top-module $(TOP) \
-	--Mdir $(VL_DIR) -j $(NPROC) -CFLAGS "$(DPI_CXXFLAGS)" $(if $(filter 1,$(WAVES)),--trace-fst) \
+	--Mdir $(VL_DIR) -j $(NPROC) -CFLAGS "$(CXX_INCLUDES)" -MAKEFLAGS "$(VL_OPT)" $(if $(filter 1,$(WAVES)),--trace-fst) \
 	-f $(TB_LIST) $(abspath $(DPI_SRCS))
 VL_RUN = $(VL_DIR)/V$(TOP) +verilator+seed+$(SEED) +verilator+rand+reset+$(if $(filter 1,$(RANDINIT)),2,0) \
 	$(SIM_PLUSARGS)
