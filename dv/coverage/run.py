@@ -26,8 +26,8 @@ def simulator_tests(tests):
     for test in tests:
         try:
             words = shlex.split(test.command)
-        except ValueError:
-            continue
+        except ValueError as error:
+            raise CoverageError(f"the command of test {test.name} is not parsed: {error}")
         if "make" not in words or "sim" not in words:
             continue
         simulator = next((word.split("=", 1)[1] for word in words if word.startswith("SIM=")), "verilator")
