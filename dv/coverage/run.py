@@ -277,6 +277,9 @@ def main(argv=None):
         files = sorted(data_dir.glob("*.dat"))
         if not files:
             raise CoverageError("no coverage data")
+        # the merge skips a line that it cannot read, so each file is parsed first
+        for path in files:
+            read_data(path)
         merged = args.out / "merged.dat"
         subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in files],
                        check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
