@@ -80,7 +80,9 @@ synth-one: FORCE
 # simulation
 POPPY_OPTIONS ?=
 SIM_THREADS ?=
+SIM_ERROR_LIMIT ?=
 POPPY_SIM = $(POPPY) sim $(POPPY_OPTIONS) $(if $(SIM_THREADS),--threads $(SIM_THREADS)) \
+	$(if $(SIM_ERROR_LIMIT),--stop-after-errors $(SIM_ERROR_LIMIT)) \
 	-f $(TB_LIST) -I $(INCLUDE_DIR) --top $(TOP) --seed $(SEED) \
 	$(if $(filter 1,$(RANDINIT)),--two-state=random:$(SEED) --two-state-module $(DUT)) \
 	$(if $(DPI_SRCS),-sv_lib $(abspath $(DPI_LIB))) \
