@@ -22,6 +22,7 @@ MITER_DEPTH = 4
 MITER_SOLVER = "bitwuzla"
 MITER_TIMEOUT_S = 1800
 SIMULATOR = "fourstate"
+ERROR_LIMIT = 100
 # the files that make sim reads, and nothing else of the tree
 RUN_PATHS = ("Makefile", "tools/flow.mk", "rtl", "dv/tb", "dv/model", "dv/harness", "dv/tests")
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
@@ -93,6 +94,8 @@ def copy_tree(target, shared=None):
 def run_command(command, cwd, log, timeout):
     environment = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
     environment["SIM_THREADS"] = "1"
+    # a run that has failed stays failed, and some mutants make a checker fail in every cycle up to the watchdog
+    environment["SIM_ERROR_LIMIT"] = str(ERROR_LIMIT)
     with open(log, "a") as handle:
         handle.write(f"# {command}\n")
         handle.flush()
