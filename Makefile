@@ -61,9 +61,12 @@ lint-slang-%: FORCE
 	@echo "lint: slang $* with checkers"
 	$(SLANG_LINT) --top $* -f $(MODEL_LIST) -f rtl/$*.f -f $(CHECKER_LIST)
 
-# tests
+# tests, with the Verilator testbenches built for coverage so that make coverage needs no second run
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage
+
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests $(foreach name,$(TESTS),'$(name)')
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests --coverage $(COVERAGE_DIR) \
+		$(foreach name,$(TESTS),'$(name)')
 
 # testbenches
 TB ?=
@@ -81,7 +84,8 @@ TB_LIST = dv/tb/$(TB).f
 TB_DPI_LIST = dv/tb/$(TB).dpi
 DPI_SRCS = $(if $(wildcard $(TB_DPI_LIST)),$(call list_paths,$(TB_DPI_LIST)))
 DPI_HEADERS = $(wildcard dv/model/*.h dv/model/*.hpp dv/harness/*.h dv/harness/*.hpp)
-DPI_CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness
+CXX_INCLUDES := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness
+DPI_CXXFLAGS := -O2 $(CXX_INCLUDES)
 DPI_LIB = $(BUILD_DIR)/dpi/$(TB)/dpi.so
 SIM_OUT = $(BUILD_DIR)/sim/$(TB)/$(SIM)_s$(SEED)
 SIM_PLUSARGS = +out_dir=$(SIM_OUT) $(PLUSARGS)
@@ -106,10 +110,13 @@ $(BUILD_DIR)/dpi/%/dpi.so: $$(DPI_SRCS) $$(DPI_HEADERS) $$(TB_DPI_LIST)
 	$(CXX) $(DPI_CXXFLAGS) -shared -fPIC -o $@.$$$$ $(DPI_SRCS) && mv -f $@.$$$$ $@
 
 # Verilator
+# the set-up code that runs once (OPT_SLOW) is left unoptimized, because at -O2
+# the largest of its files took four times as long to compile
 VL_DIR = $(BUILD_DIR)/vl/$(TB)$(if $(filter 1,$(WAVES)),_waves)
+VL_OPT := OPT_FAST=-O2 OPT_GLOBAL=-O2
 VL_BUILD = $(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
 	--default-language 1800-2017 +1364-2005ext+v -I$(INCLUDE_DIR) --top-module $(TOP) \
-	--Mdir $(VL_DIR) -j $(NPROC) -CFLAGS "$(DPI_CXXFLAGS)" $(if $(filter 1,$(WAVES)),--trace-fst) \
+	--Mdir $(VL_DIR) -j $(NPROC) -CFLAGS "$(CXX_INCLUDES)" -MAKEFLAGS "$(VL_OPT)" $(if $(filter 1,$(WAVES)),--trace-fst) \
 	-f $(TB_LIST) $(abspath $(DPI_SRCS))
 VL_RUN = $(VL_DIR)/V$(TOP) +verilator+seed+$(SEED) +verilator+rand+reset+$(if $(filter 1,$(RANDINIT)),2,0) \
 	$(SIM_PLUSARGS)
@@ -144,9 +151,8 @@ pnr:
 	$(PYTHON) syn/check_layout.py $(foreach build,$(PNR_BUILDS),$(call pnr_reports,$(build))) || failed="$$failed criteria"; \
 	[[ -z "$$failed" ]] || { echo "pnr: failed:$$failed" >&2; exit 1; }
 
-# coverage of the simulator tests: each rebuilt with line and user coverage into its own folder
+# coverage builds go to their own folder, apart from the builds of make sim
 COVERAGE ?= 0
-COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 
 ifeq ($(COVERAGE),1)
 VL_DIR = $(COVERAGE_DIR)/vl/$(TB)
@@ -155,8 +161,8 @@ VL_BUILD += --coverage-line --coverage-user --output-split-cfuncs 500
 VL_RUN += +verilator+coverage+file+$(COVERAGE_DIR)/data/$(or $(TEST_NAME),sim).$(TB).s$(SEED).$$$$.dat
 endif
 
-coverage:
-	$(PYTHON) dv/coverage/run.py --jobs $(NPROC) --out $(COVERAGE_DIR)
+coverage: test
+	$(PYTHON) dv/coverage/run.py --out $(COVERAGE_DIR) --results $(BUILD_DIR)/tests/results.txt
 
 # proofs, then the same properties in both simulators
 FORMAL_SIM = $(MAKE) sim TB=tb_formal TB_LIST=dv/formal/tb_formal.f SEED=1 EXPECT="tb_formal: PASSED"
@@ -170,8 +176,8 @@ formal:
 # all killed, proved equivalent or waived
 MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common
 
-# each mutant build uses every core itself, so half as many run at once
-MUTANT_JOBS := $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
+# each mutant runs its test on the four-state simulator with one thread
+MUTANT_JOBS ?= $(NPROC)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
