@@ -535,10 +535,10 @@ bind sacq_fine sacq_fine_checker u_fine_checker (
     .sum_valid       (u_max.energy_valid_reg),
     .sum_base        (u_max.energy_first_reg ? '0 : u_max.ring_head),
     .energy          (u_max.energy_reg),
-    .snap_push       (u_samples.s_snap_rvalid & u_samples.active),
+    .snap_push       (u_samples.s_snap_rvalid & u_samples.active & ~u_samples.flush),
     .snap_fifo_ready (u_samples.fifo_ready),
     .snap_outstanding(u_samples.outstanding_reg),
-    .code_push       (u_code_nco.s_code_rvalid & u_code_nco.fetch),
+    .code_push       (u_code_nco.s_code_rvalid & u_code_nco.fetch & ~u_code_nco.flush),
     .code_fifo_ready (u_code_nco.fifo_ready),
     .code_outstanding(u_code_nco.outstanding_reg)
 );
