@@ -44,6 +44,8 @@ module sacq_capture_fe (
   reg  [  WORD_INDEX_W-1:0] word_index_reg;
   reg  [         LEN_W-1:0] ms_index_reg;
   reg  [       COUNT_W-1:0] start_count_reg;
+  reg                       req_late_reg;
+  wire                      req_ahead;
   wire                      req_seen;
 
   // packing datapath on fe_gclk
@@ -69,8 +71,20 @@ module sacq_capture_fe (
       .clk  (fe_clk),
       .rst_n(crossing_rst_n),
       .d    (cap_req),
-      .q    (req_seen)
+      .q    (req_ahead)
   );
+
+  // The request is seen to fall one edge after the synchronizer, so that
+  // req_ahead tells whether a word packed now will still be pushed.
+  always @(posedge fe_clk) begin
+    if (!crossing_rst_n) begin
+      req_late_reg <= 1'b0;
+    end else begin
+      req_late_reg <= req_ahead;
+    end
+  end
+
+  assign req_seen = req_ahead || req_late_reg;
 
   // capture control
   wire start = (state_reg == STATE_IDLE) && req_seen;
@@ -159,8 +173,10 @@ module sacq_capture_fe (
     end
   end
 
+  // A word packed after req_ahead has fallen is never pushed, so it is not
+  // loaded either, which keeps the fifo data input still.
   always @(posedge fe_gclk) begin
-    if (word_end) begin
+    if (word_end && req_ahead) begin
       word_reg <= {fe_sample, shift_reg};
     end
   end
