@@ -11,7 +11,7 @@ name marks that test as an expected failure of ``make test``.
 - Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 154 ps, while the small build meets it by 64 ps. The worst paths are in the fine bank's code oscillator: its 32-bit phase sums decide the chip crossings of four samples, which then select the next code word in the same cycle (the large build's wire estimate is longer, although the RTL is the same). The failing paths of the transform's twiddle products, the serial multiplier, the power controller's need counts, the resampler's carrier and the code oscillator's start-phase multiply were fixed in the RTL. Registering the crossings one cycle ahead (from the phase plus 4 + k times the rate) would shorten the remaining path and was not done. The synthesis layout estimate after repair meets the clock by 12 ps in the large build, and ``make pnr`` meets it after layout in both builds at both corners.
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
-- The netlist simulation covers only the smoke test (register accesses, no job) on the small build's synthesized netlist. No job runs through a netlist, and the routed netlists are not simulated.
+- The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.
 - The port delays of the constraints are assumed budgets (40% of the period for the maximum, 5% for the minimum input and 0 for the minimum output), not figures from an integrator.
 - The snapshot and code RAM read ports return their read data to zero in the cycle after each return instead of holding it, because the bank's own read register also serves the other readers. A strict hold needs a return register per read port (128 and 32 flops). The resampler's checker accepts a held value or zero on these inputs.
 - The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.

@@ -54,7 +54,7 @@ make lint elab test coverage formal mutants
 | `make formal` | Proofs of the FIFOs, arbiters and job order, and the same properties in both simulators |
 | `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
 | `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
-| `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist simulated from an unknown state, and the pass criteria read from the reports (outside CI) |
+| `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job from an unknown state, and the pass criteria read from the reports (outside CI) |
 
 ## Measured results
 
@@ -81,7 +81,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +58.4 / +12.7 ps (small), +45.0 / +7.4 ps (large) | `make pnr` |
 | Routed nets and router DRC violations, both builds | all routed, none | 210,260 and 332,263 nets, none unrouted, 0 violations | `make pnr` |
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
-| Smoke test of the small build's synthesized netlist from an unknown state, control outputs known after reset | passes | passes | `make pnr` |
+| Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
