@@ -178,16 +178,28 @@ pnr-eq-%: FORCE
 	tail -n 5 final.out; \
 	[[ $$status == 0 ]] || { echo "pnr eqcheck $*: FAIL (only exit status 0 is a proof)" >&2; exit 1; }
 
-# The synthesized netlist of the small build runs the smoke test of the
-# top-level testbench from unknown register values. The monitors bound into
-# RTL modules that the flat netlist lacks are left out, and tb_measure and
-# tb_power keep their packages but lose their binds.
+# The synthesized netlist of the small build runs two tests of the top-level
+# testbench from unknown register values: smoke, and one_row, whose first job
+# goes through every unit to a record and a hit that the model checks. The
+# monitors bound into RTL modules that the flat netlist lacks are left out,
+# and tb_measure and tb_power keep their packages but lose their binds. The
+# bank probe stays, because the netlist keeps the macros' models.
 GATES_BUILD := sacq_small
 GATES_DIR := $(PNR_DIR)/gates
 GATES_LIST := $(GATES_DIR)/tb_small_gates.f
 GATES_NETLIST = $(call pnr_results,$(GATES_BUILD))/1_2_yosys.v
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATES_POPPY_OPTIONS = -nospecify --timescale 1ps/1ps --threads $(PNR_CORES)
+
+# each run: seed, plusargs and the summary line it must print
+GATES_RUNS := smoke one_row
+gates_seed_smoke := 1
+gates_args_smoke := +test=smoke
+gates_pass_smoke := ^tb: smoke PASSED on $(GATES_BUILD):
+gates_seed_one_row := 155
+gates_args_one_row := +test=case +case=dv/tests/cases/one_row.case
+gates_pass_one_row := ^tb: case PASSED on $(GATES_BUILD): .*, [1-9][0-9]* records, [1-9][0-9]* hits,
 
 pnr-gates: FORCE
 	@[[ -f $(GATES_NETLIST) ]] || { echo "pnr: no netlist of $(GATES_BUILD), run make pnr-synth-$(GATES_BUILD) first" >&2; exit 1; }
@@ -196,19 +208,31 @@ pnr-gates: FORCE
 	@sed '/^bind /,/^);/d' dv/tb/tb_power.sv > $(GATES_DIR)/tb_power.sv
 	@{ sed -e 's:^-f rtl/sacq_small\.f$$:$(GATES_NETLIST):' \
 		-e '/^-f rtl\/checkers\.f$$/d' -e '/^dv\/tb\/tb_cover\.sv$$/d' \
-		-e '/^dv\/tb\/tb_fft_monitor\.sv$$/d' -e '/^dv\/tb\/tb_detector_monitor\.sv$$/d' \
+		-e '/^dv\/tb\/tb_\(fft\|detector\|fine\)_monitor\.sv$$/d' \
 		-e 's:^dv/tb/tb_power\.sv$$:$(GATES_DIR)/tb_power.sv:' \
 		-e 's:^dv/tb/tb_measure\.sv$$:$(GATES_DIR)/tb_measure.sv\ndv/tb/tb_gate_check.sv:' dv/tb/tb_small.f; \
 		printf '%s\n' $(ASAP7_CELL_MODELS); } > $(GATES_LIST)
 	@grep -qxF '$(GATES_NETLIST)' $(GATES_LIST) && grep -qxF dv/tb/tb_gate_check.sv $(GATES_LIST) && \
-		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$\|^dv/tb/tb_power\.sv$$' $(GATES_LIST) || \
+		grep -qxF dv/tb/tb_bank_probe.sv $(GATES_LIST) && \
+		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$\|^dv/tb/tb_power\.sv$$\|_monitor\.sv$$\|^dv/tb/tb_cover\.sv$$' $(GATES_LIST) || \
 		{ echo "pnr: dv/tb/tb_small.f changed shape, $(GATES_LIST) is not a netlist testbench" >&2; exit 1; }
-	@start=$$SECONDS; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) SIM_OUT=$(GATES_DIR)/sim SEED=1 \
-		POPPY_OPTIONS="-nospecify --timescale 1ps/1ps --threads $(PNR_CORES)" PLUSARGS="+test=smoke" EXPECT="tb: smoke PASSED"; \
-	echo "pnr gates: $$((SECONDS - start)) s"
+	@failed=""; for run in $(GATES_RUNS); do \
+		$(MAKE) pnr-gates-run GATES_RUN=$$run || failed="$$failed $$run"; done; \
+	[[ -z "$$failed" ]] || { echo "pnr gates: failed:$$failed" >&2; exit 1; }
+
+# one run of GATES_RUNS, in its own folder
+pnr-gates-run: FORCE
+	@[[ " $(GATES_RUNS) " == *" $(GATES_RUN) "* ]] || { echo "pnr gates: GATES_RUN must be one of: $(GATES_RUNS)" >&2; exit 1; }
+	@start=$$SECONDS; status=0; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) \
+		SIM_OUT=$(GATES_DIR)/$(GATES_RUN) SEED=$(gates_seed_$(GATES_RUN)) POPPY_OPTIONS="$(GATES_POPPY_OPTIONS)" \
+		PLUSARGS="$(gates_args_$(GATES_RUN))" EXPECT="PASSED on $(GATES_BUILD):" || status=$$?; \
+	echo "pnr gates $(GATES_RUN): $$((SECONDS - start)) s, exit status $$status"; \
+	[[ $$status == 0 ]]
+	@grep -qE '$(gates_pass_$(GATES_RUN))' $(GATES_DIR)/$(GATES_RUN)/sim.log || \
+		{ echo "pnr gates $(GATES_RUN): no summary line that matches '$(gates_pass_$(GATES_RUN))'" >&2; exit 1; }
 	@grep -q '^tb_gate_check: control outputs known on all [1-9][0-9]* clk edges after reset' \
-		$(GATES_DIR)/sim/sim.log || \
-		{ echo "pnr gates: no report that the control outputs were known after reset" >&2; exit 1; }
+		$(GATES_DIR)/$(GATES_RUN)/sim.log || \
+		{ echo "pnr gates $(GATES_RUN): no report that the control outputs were known after reset" >&2; exit 1; }
 
 # tools
 flow-tools-check:
