@@ -11,7 +11,7 @@ name marks that test as an expected failure of ``make test``.
 - The detector finds each row's ``SECOND`` and its lag as the specification asks, and the testbench's detector monitor checks them against the model, but no record, register or port carries them, and no decision uses them, so synthesis removes that logic. Carrying the best row's ``SECOND`` in the record would need a fifth record word and a wider result port, which is left to the integrator's choice.
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
-- The netlist simulation covers only the smoke test (register accesses, no job) on the small build's synthesized netlist. No job runs through a netlist, and the routed netlists are not simulated.
+- The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.
 - The port delays of the constraints are assumed budgets (40% of the period for the maximum, 5% for the minimum input and 0 for the minimum output), not figures from an integrator.
 - The snapshot and code RAM read ports return their read data to zero in the cycle after each return instead of holding it, because the bank's own read register also serves the other readers. A strict hold needs a return register per read port (128 and 32 flops). The resampler's checker accepts a held value or zero on these inputs.
 - The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.
