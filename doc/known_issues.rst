@@ -8,6 +8,7 @@ name marks that test as an expected failure of ``make test``.
 - ``test:model_detection``: at 40 dB-Hz with M = 4 the reference model detects 181 of 200 snapshots (90.5%) with four candidates and the default fine threshold 0x0628, against the 95% target (``make detection``). False alarms are 3 of 200 (1.5%). With one candidate it detected 178. Two changes were measured on development seeds (20,000 to 20,199 with signal, 30,000 to 30,199 without) that no target uses: one to four candidates from the row peaks alone or from the peaks and second peaks (177 to 181 of 200), and 3-bit carrier tables of 16 and 32 phases (164 to 175 of 200, because their uneven magnitudes raise the threshold). Choosing the fine Doppler from the three row sums at the winning tap (a parabola on the sums or on their square roots, or a least-squares fit of the 1 ms response) was also tried on the development seeds and changed no outcome. Of the 19 development misses with four candidates, 9 have the right code phase and a fine Doppler 251 to 525 Hz off (three of them have a data bit edge inside a millisecond of the snapshot), 8 are right cells just under the threshold, and 2 have the true cell ranked fifth or later. More candidates cannot reach the first two groups. The design's records equal the model's in the ten trials ``trial_000`` to ``trial_180`` (seven detected, the same three missed as by the model).
 - ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
 - The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
+- Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 20.0 ps, while the small build meets it by 71.8 ps. The worst path is a 32-bit phase accumulator of the resampler's carrier oscillator, one addition in its stage, which synthesis builds as a ripple-carry chain because it judges the clock loose and trades the spare time of other paths for area. The same RTL met it by 28.1 ps before the last changes elsewhere in the block, and the layout estimate of the same run meets the clock by 2 ps. The fine code oscillator's chip crossings, the earlier worst path, are now registered a step ahead. After two rounds of path fixes this miss is left as it is.
 - The detector finds each row's ``SECOND`` and its lag as the specification asks, and the testbench's detector monitor checks them against the model, but no record, register or port carries them, and no decision uses them, so synthesis removes that logic. Carrying the best row's ``SECOND`` in the record would need a fifth record word and a wider result port, which is left to the integrator's choice.
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.

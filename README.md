@@ -74,8 +74,8 @@ Each figure names the make target that measured it. The targets are the customer
 | Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.4% of lines (2,767 of 2,784), 99.4% of branches (1,430 of 1,439), all 22 cover points hit, no exclusions | `make coverage` |
 | Proofs of the FIFOs, the two arbiters and the job order | every task proved | 14 tasks pass: 9 property tasks (unbounded for the FIFOs and the arbiters' control, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 5 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +207.6 ps / +28.1 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +56 ps / +125 ps | `make synth` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +71.8 ps / -20.0 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +156 ps / +2 ps | `make synth` |
 | Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 197,840 cells, 57,208 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 312,577 cells, 190,923 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
 | Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +577.7 / +1,008.5 ps (small), +323.2 / +946.0 ps (large) | `make pnr` |
 | Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +58.4 / +12.7 ps (small), +45.0 / +7.4 ps (large) | `make pnr` |
