@@ -71,7 +71,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Records of ten of those trials through the small build's RTL against the model | equal | equal (7 detected, the same 3 missed) | `make test TESTS='trial_000 ... trial_180'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
-| Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.4% of lines (2,767 of 2,784), 99.4% of branches (1,430 of 1,439), all 22 cover points hit, no exclusions | `make coverage` |
+| Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines (2,766 of 2,779), 99.4% of branches (1,440 of 1,449), all 22 cover points hit, no exclusions | `make coverage` |
 | Proofs of the FIFOs, the two arbiters and the job order | every task proved | 14 tasks pass: 9 property tasks (unbounded for the FIFOs and the arbiters' control, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 5 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +71.8 ps / -20.0 ps | `make synth` |
