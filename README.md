@@ -76,10 +76,10 @@ Each figure names the make target that measured it. The targets are the customer
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +71.8 ps / -20.0 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +156 ps / +2 ps | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 197,840 cells, 57,208 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 312,577 cells, 190,923 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
-| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +577.7 / +1,008.5 ps (small), +323.2 / +946.0 ps (large) | `make pnr` |
-| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +58.4 / +12.7 ps (small), +45.0 / +7.4 ps (large) | `make pnr` |
-| Routed nets and router DRC violations, both builds | all routed, none | 210,260 and 332,263 nets, none unrouted, 0 violations | `make pnr` |
+| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 200,400 cells, 57,381 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 311,033 cells, 190,691 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
+| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +484.6 / +997.3 ps (small), +351.9 / +1,014.5 ps (large) | `make pnr` |
+| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +47.6 / +10.8 ps (small), +47.5 / +8.2 ps (large) | `make pnr` |
+| Routed nets and router DRC violations, both builds | all routed, none | 212,857 and 330,753 nets, none unrouted, 0 violations | `make pnr` |
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
 | Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
