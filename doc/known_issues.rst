@@ -25,3 +25,4 @@ name marks that test as an expected failure of ``make test``.
 - The interface specification gives no length for the core's release sequence, so the top-level testbench checks ``s_apb_pready`` low only after the clk edges at which any reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises). It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
+- One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
