@@ -2,6 +2,7 @@
 rtl/common/sacq_fifo_checker.sv
 rtl/common/sacq_ram_checker.sv
 rtl/common/sacq_idle_checker.sv
+rtl/common/sacq_idle_sleep_checker.sv
 rtl/capture/sacq_capture_checker.sv
 rtl/capture/sacq_capture_idle_checker.sv
 rtl/resampler/sacq_resampler_checker.sv

@@ -18,12 +18,14 @@ module sacq_detector_idle_checker #(
     input wire result_valid
 );
 
-  // sleep at the last WAKE_CYCLES edges
-  logic [WAKE_CYCLES-1:0] sleep_history;
-
-  always @(posedge clk) begin
-    sleep_history <= {sleep_history[WAKE_CYCLES-2:0], sleep};
-  end
+  sacq_idle_sleep_checker #(
+      .WAKE_CYCLES(WAKE_CYCLES)
+  ) u_sleep (
+      .clk   (clk),
+      .enable(enable),
+      .rst_n (rst_n),
+      .sleep (sleep)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
@@ -50,10 +52,6 @@ module sacq_detector_idle_checker #(
   a_idle_buffer :
   assert property (!enable |-> !buffer_busy)
   else $error("row buffer would be accessed with the detector clock stopped");
-
-  a_idle_sleep :
-  assert property (!enable |-> sleep_history == {WAKE_CYCLES{sleep}})
-  else $error("RAM sleep moved within the wake-up time with the detector clock stopped");
 
 endmodule
 

@@ -17,12 +17,14 @@ module sacq_fft_idle_checker #(
     input wire                   inverse_valid
 );
 
-  // sleep at the last WAKE_CYCLES edges
-  logic [WAKE_CYCLES-1:0] sleep_history;
-
-  always @(posedge clk) begin
-    sleep_history <= {sleep_history[WAKE_CYCLES-2:0], sleep};
-  end
+  sacq_idle_sleep_checker #(
+      .WAKE_CYCLES(WAKE_CYCLES)
+  ) u_sleep (
+      .clk   (clk),
+      .enable(enable),
+      .rst_n (rst_n),
+      .sleep (sleep)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
@@ -51,10 +53,6 @@ module sacq_fft_idle_checker #(
 
   // The RAM wrappers shift sleep into their wake-up timers at every edge,
   // so sleep must have stood still for WAKE_CYCLES edges.
-  a_idle_sleep :
-  assert property (!enable |-> sleep_history == {WAKE_CYCLES{sleep}})
-  else $error("RAM sleep moved within the wake-up time with the transform clock stopped");
-
 endmodule
 
 bind sacq_fft sacq_fft_idle_checker #(

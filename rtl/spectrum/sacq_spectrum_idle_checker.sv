@@ -76,12 +76,17 @@ module sacq_spectrum_idle_checker #(
   // RAM sleep inputs at the last WAKE_CYCLES edges
   localparam integer SLEEP_W = BANKS + 1;
 
-  logic [WAKE_CYCLES*SLEEP_W-1:0] sleep_history;
-  wire  [SLEEP_W-1:0] sleep_now = {sleep, {BANKS{sleep}} | ~bank_enable};
+  wire [SLEEP_W-1:0] sleep_now = {sleep, {BANKS{sleep}} | ~bank_enable};
 
-  always @(posedge clk) begin
-    sleep_history <= {sleep_history[(WAKE_CYCLES-1)*SLEEP_W-1:0], sleep_now};
-  end
+  sacq_idle_sleep_checker #(
+      .WIDTH      (SLEEP_W),
+      .WAKE_CYCLES(WAKE_CYCLES)
+  ) u_sleep (
+      .clk   (clk),
+      .enable(enable),
+      .rst_n (rst_n),
+      .sleep (sleep_now)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
@@ -120,10 +125,6 @@ module sacq_spectrum_idle_checker #(
     m_valid, m_first, m_last, m_re, m_im, m_tag, m_inverse, m_schedule, m_sat
   } == '0)
   else $error("spectrum output would change with its clock stopped");
-
-  a_idle_sleep :
-  assert property (!enable |-> sleep_history == {WAKE_CYCLES{sleep_now}})
-  else $error("RAM sleep moved within the wake-up time with the spectrum clock stopped");
 
 endmodule
 
