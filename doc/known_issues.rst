@@ -21,7 +21,7 @@ name marks that test as an expected failure of ``make test``.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests retire 64, 65 and 92 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 56, 61 and 76 are normal results (87%, 94% and 83%), 8, 2 and 13 are aborted and 0, 2 and 3 are capture errors (``make test TESTS='random_s1 random_s2 random_large_s3'``). ``random_s1`` retires no capture-error record and ``random_s2`` has no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.
 - Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``.
-- A clean clone of the continuous-integration run (``.ci/run``) took 15 min 38 s and 81 min of CPU time on an eight-core machine that was also running a layout (``make lint`` 35 s, ``make elab`` 3 s, ``make test coverage`` 584 s, ``make formal`` 124 s, ``make mutants`` 187 s). An earlier version of the same run, held to two cores with ``taskset -c 0,1`` on a loaded machine, took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their four builds.
+- A clean clone of the continuous-integration run (``.ci/run``) took 12 min 43 s and 75 min of CPU time on an otherwise idle eight-core machine (``make lint`` 24 s, ``make elab`` 1 s, ``make test coverage`` 454 s, ``make formal`` 119 s, ``make mutants`` 162 s), and 15 min 38 s beside a layout run. An earlier version of the same run, held to two cores with ``taskset -c 0,1`` on a loaded machine, took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their four builds.
 - The interface specification gives no length for the core's release sequence, so the top-level testbench checks ``s_apb_pready`` low only after the clk edges at which any reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises). It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
