@@ -5,6 +5,7 @@ rtl/common/sacq_fifo.v
 rtl/common/sacq_ram_access.v
 rtl/common/sacq_ram_sp.v
 rtl/common/sacq_reset_sync.v
+rtl/common/sacq_sample_counter.v
 rtl/common/sacq_sync.v
 rtl/capture/sacq_capture.v
 rtl/capture/sacq_capture_core.v

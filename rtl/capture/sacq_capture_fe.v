@@ -34,7 +34,7 @@ module sacq_capture_fe (
   localparam [1:0] STATE_WAIT = 2'd2;
 
   // always-on control on fe_clk
-  reg  [       COUNT_W-1:0] sample_count_reg;
+  wire [       COUNT_W-1:0] sample_count;
   reg  [               1:0] state_reg;
   reg  [               1:0] state_next;
   reg                       ack_reg;
@@ -54,13 +54,11 @@ module sacq_capture_fe (
   reg                       word_valid_reg;
 
   // sample counter
-  always @(posedge fe_clk) begin
-    if (!fe_rst_n) begin
-      sample_count_reg <= {COUNT_W{1'b0}};
-    end else begin
-      sample_count_reg <= sample_count_reg + 1'b1;
-    end
-  end
+  sacq_sample_counter u_counter (
+      .fe_clk  (fe_clk),
+      .fe_rst_n(fe_rst_n),
+      .count   (sample_count)
+  );
 
   // request from the core
   sacq_sync #(
@@ -155,7 +153,7 @@ module sacq_capture_fe (
   // has seen cap_ack low.
   always @(posedge fe_clk) begin
     if (start) begin
-      start_count_reg <= sample_count_reg;
+      start_count_reg <= sample_count;
       len_reg         <= cap_len;
     end
   end
