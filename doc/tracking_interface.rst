@@ -1,0 +1,705 @@
+Stresa-ACQ tracking baseband interface specification
+====================================================
+
+The tracking baseband (``sacq_trk``) takes the hits of the acquisition engine and keeps up to twelve satellites locked on the live front-end samples. Each channel correlates the samples with early, prompt and late replicas of its code and a carrier replica, one sample per ``fe_clk`` cycle, and dumps its six accumulators at every code epoch. One shared loop engine turns every dump into new carrier and code steps, lock and loss decisions, bit synchronization, data bits and a C/N0 estimate. A channel applies those results at a fixed delay after the epoch they came from, so every value that software can see depends on the samples alone and never on the engine's scheduling. This document specifies what is seen at the ports and registers, bit-exactly, so that the block can be verified from it. The tracking microarchitecture document describes the units.
+
+The block has one build, ``sacq_trk`` with ``CHANNELS = 12``. It runs on the same front end as the acquisition engine and shares its ``fe_clk`` and ``fe_rst_n``, which the integration must guarantee, so that both blocks give every sample the same count.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``CHANNELS``
+     - 12
+     - Channels
+   * - ``UPDATE_LAG``
+     - 4,096
+     - Samples from the last sample of a dumped code period to the first sample that uses its results
+   * - ``START_MARGIN``
+     - 8,192
+     - Least distance in samples from the count at which a start is accepted to its start sample
+   * - ``BIT_FIFO_DEPTH``
+     - 32
+     - Entries of the bit FIFO
+   * - ``GENERATION_W``
+     - 4
+     - Bits of a channel's generation number
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     -
+     - Bus clock, up to 360.096 MHz, may be stopped while no access or hit is in flight
+   * - ``rst_n``
+     - in
+     - 1
+     - async
+     - Bus reset, active low
+   * - ``fe_clk``
+     - in
+     - 1
+     -
+     - Front-end sample clock, 16.368 MHz, asynchronous to ``clk``
+   * - ``fe_rst_n``
+     - in
+     - 1
+     - async
+     - Front-end reset, active low, held low whenever ``fe_clk`` is stopped
+   * - ``fe_sample``
+     - in
+     - 2
+     - ``fe_clk``
+     - IF sample, bit 1 sign (1 negative), bit 0 magnitude (1 means 3)
+   * - ``test_en``
+     - in
+     - 1
+     - static
+     - Forces every clock gate open (scan and test)
+   * - ``irq``
+     - out
+     - 1
+     - ``fe_clk``
+     - Interrupt, active high level, driven by a register
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - ``clk``
+     - APB4 slave controls
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - ``clk``
+     - Byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - ``clk``
+     - Write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - ``clk``
+     - Write strobes, must be all ones
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ``clk``
+     - Ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - ``clk``
+     - Read data
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 1
+     - ``clk``
+     - APB4 completion and error
+   * - ``s_hit_valid``
+     - in
+     - 1
+     - ``clk``
+     - The acquisition engine offers a hit
+   * - ``s_hit_ready``
+     - out
+     - 1
+     - ``clk``
+     - The hit is taken
+   * - ``s_hit_prn``
+     - in
+     - 8
+     - ``clk``
+     - PRN of the hit
+   * - ``s_hit_seq``
+     - in
+     - 8
+     - ``clk``
+     - Job sequence number of the hit
+   * - ``s_hit_code_phase``
+     - in
+     - 14
+     - ``clk``
+     - Code phase in samples, 0 to 16,367
+   * - ``s_hit_doppler``
+     - in
+     - 16
+     - ``clk``
+     - Doppler, signed, 250 Hz steps
+   * - ``s_hit_peak``, ``s_hit_noise``
+     - in
+     - 32
+     - ``clk``
+     - Peak and noise figures of the hit, not used by the block
+   * - ``s_hit_start_count``
+     - in
+     - 64
+     - ``clk``
+     - Sample count of the snapshot's first sample
+
+The hit port has the fields of the acquisition engine's result port and follows the valid/ready rule: the source holds ``s_hit_valid`` and every field until the cycle in which ``s_hit_ready`` is high. ``s_hit_ready`` is high for one cycle per hit.
+
+Clocks and resets
+-----------------
+
+``clk`` and ``fe_clk`` are asynchronous. Each reset is asserted asynchronously and released through a reset synchronizer in its own clock, and the logic behind it uses synchronous reset. Everything but the bus side of the APB and hit crossings runs on ``fe_clk``: the registers, the channels, the loop engine and the interrupt. Each domain also synchronizes the other domain's reset and holds its half of every crossing while the other domain is in reset.
+
+A front-end reset (``fe_rst_n`` low) stops every channel and clears the sample counter, every register (they return to their reset values), the bit FIFO, the measurement latches and the interrupt. While the bus side's synchronized copy of the front-end reset is asserted, every APB access completes in the first cycle of its access phase with ``PSLVERR`` high and read data 0, an access that was waiting for the front end completes in the same way, and ``s_hit_ready`` stays low. The bus side sees a front-end reset within three ``clk`` cycles of ``fe_rst_n`` falling, while ``clk`` runs. An access whose request reached the front end before its reset may or may not have acted. After ``fe_rst_n`` rises, accesses wait for the front end again as soon as the bus side's copy of its reset is released.
+
+A bus reset (``rst_n`` low) clears the bus side only. The channels keep tracking and every register keeps its value. While the bus side is in reset ``s_apb_pready`` and ``s_hit_ready`` stay low. An APB write or hit that was in flight when ``rst_n`` fell may or may not have acted on the front end, exactly once or not at all. An APB access that starts in the first cycle after the bus side's reset is released is served normally.
+
+The interrupt is a register in the ``fe_clk`` domain, so it never glitches and still rises while ``clk`` is stopped. The system's interrupt controller synchronizes it.
+
+Samples and the count
+---------------------
+
+One sample is taken at every rising edge of ``fe_clk``. Its value is ``v = (1 - 2 sign) (1 + 2 magnitude)``, one of +1, +3, -1, -3. A 64-bit counter counts ``fe_clk`` edges from the end of the front-end reset by the acquisition engine's rule: the sample taken at the third rising edge after ``fe_rst_n`` rises has the count 0. Every time in this document is a sample count. "At count ``c``" means in the ``fe_clk`` cycle that takes the sample with count ``c``, and an event "at count ``c``" acts on that sample and every later one.
+
+APB access
+----------
+
+An access is carried to the front end by a request and acknowledge handshake on held signals. The access takes effect in one ``fe_clk`` cycle (the write, a W1C, a command, a pop, the read and the ``PSLVERR`` decision), and it completes some ``clk`` cycles later with ``PREADY`` high for one cycle, the read data and ``PSLVERR`` held from the front end. While both clocks run, an access completes within 4 ``fe_clk`` cycles and 6 ``clk`` cycles of its access phase. The count at which a command took effect is reported by the register it acts on (``CH_START``, ``CH_END``, ``MEAS_COUNT``), so a testbench can follow every outcome without knowing the crossing delay.
+
+``PSLVERR`` is asserted for:
+
+- any access while the bus side sees the front end in reset (read data 0, nothing acts),
+- a write with ``PSTRB`` other than 0xF (ignored),
+- a ``CH_CMD`` write that names a channel at or above ``CHANNELS`` (ignored).
+
+Reads of unlisted addresses return 0 and writes to them or to read-only registers are ignored, without an error. Writing 1 to a W1C bit clears it, and a bit that is set by hardware in the same cycle stays set.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Bits not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5400_0C01
+     - [7:0] version 1, [15:8] ``CHANNELS``, [31:24] 0x54
+   * - 0x004
+     - ``CTRL``
+     - WO
+     -
+     - [0] ``MEAS_REQUEST``: writing 1 makes a measurement tick
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [11:0] ``BUSY``, one bit per channel that is not idle, [21:16] ``FIFO_LEVEL``
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``LOCK``, [1] ``BIT_SYNC``, [2] ``LOSS``, [3] ``MEAS``, [4] ``FIFO_LEVEL``, [5] ``FIFO_FULL``, [6] ``HIT_DROP``, [7] ``OVERRUN``, [8] ``START_ERROR``
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x014
+     - ``IF_STEP``
+     - RW
+     - 0x4000_0000
+     - Carrier step of the IF (4.092 MHz)
+   * - 0x018
+     - ``PLL_PULL_IN``
+     - RW
+     - 0xD22E_2904
+     - [15:0] ``K1``, [31:16] ``K2`` in pull-in
+   * - 0x01C
+     - ``PLL_TRACK``
+     - RW
+     - 0x5D6A_1B58
+     - [15:0] ``K1``, [31:16] ``K2`` in track
+   * - 0x020
+     - ``FLL_GAIN``
+     - RW
+     - 0x0000_2900
+     - [15:0] ``KF`` in pull-in, [31:16] ``KF`` in track
+   * - 0x024
+     - ``DLL_GAIN``
+     - RW
+     - 0x041A_0833
+     - [15:0] ``KD`` in pull-in, [31:16] ``KD`` in track
+   * - 0x028
+     - ``LOCK_CFG``
+     - RW
+     - 0x0005_3373
+     - [7:0] ``LOCK_THRESHOLD``, [15:8] ``LOSS_THRESHOLD``, [19:16] ``LOCK_SHIFT``
+   * - 0x02C
+     - ``LOCK_TIME``
+     - RW
+     - 0x0064_0032
+     - [15:0] ``LOCK_TIME``, [31:16] ``LOSS_TIME``, in milliseconds (dumps)
+   * - 0x030
+     - ``PULL_IN_CFG``
+     - RW
+     - 0x0008_05DC
+     - [15:0] ``PULL_IN_TIME`` in milliseconds, [23:16] ``BITSYNC_MARGIN``
+   * - 0x034
+     - ``CN0_CFG``
+     - RW
+     - 0x0000_0007
+     - [3:0] ``CN0_LOG``, [31:16] ``CN0_OFFSET`` (signed, 1/256 dB)
+   * - 0x038
+     - ``HIT_AGE``
+     - RW
+     - 8,184,000
+     - [23:0] oldest hit taken, in samples (0.5 s)
+   * - 0x03C
+     - ``MEAS_PERIOD``
+     - RW
+     - 1,636,800
+     - Samples between periodic measurement ticks (100 ms), 0 for none
+   * - 0x040
+     - ``FIFO_CFG``
+     - RW
+     - 16
+     - [5:0] ``FIFO_THRESHOLD``
+   * - 0x044
+     - ``FLAGS``
+     - W1C
+     - 0
+     - [0] ``NO_CHANNEL``, [1] ``BAD_PRN``, [2] ``AHEAD``, [3] ``TOO_OLD``, [4] ``START_LATE``, [5] ``START_BUSY``, [6] ``FIFO_FULL``, [7] ``POP_EMPTY``
+   * - 0x048
+     - ``DROP_COUNTS``
+     - RO, write clears
+     - 0
+     - Dropped hits, each saturating at 255: [7:0] ``NO_CHANNEL``, [15:8] ``BAD_PRN``, [23:16] ``AHEAD``, [31:24] ``TOO_OLD``
+   * - 0x04C
+     - ``FIFO_DROPS``
+     - RO, write clears
+     - 0
+     - [7:0] bit entries dropped on a full bit FIFO, saturating at 255
+   * - 0x050
+     - ``START_G2``
+     - RW
+     - 0
+     - [9:0] G2 initial state of a software start
+   * - 0x054
+     - ``START_SAMPLE_LO``
+     - RW
+     - 0
+     - Start sample of a software start, bits [31:0]
+   * - 0x058
+     - ``START_SAMPLE_HI``
+     - RW
+     - 0
+     - Start sample, bits [63:32]
+   * - 0x05C
+     - ``START_CODE``
+     - RW
+     - 0
+     - Code fraction of chip 0 at the start sample, 2^-32 chip
+   * - 0x060
+     - ``START_CARRIER``
+     - RW
+     - 0
+     - Carrier step of a software start
+   * - 0x064
+     - ``CH_CMD``
+     - WO
+     -
+     - [3:0] ``CHANNEL``, [8] ``START``, [9] ``STOP``
+   * - 0x068
+     - ``POWER_FORCE``
+     - RW
+     - 0
+     - [11:0] force each channel's clock on, [12] force the engine's clock on, [13] keep the state RAM awake
+   * - 0x070
+     - ``BIT_DATA``
+     - RO
+     - 0
+     - Head entry of the bit FIFO, 0 when empty
+   * - 0x074
+     - ``BIT_POP``
+     - WO
+     -
+     - Any write removes the head entry
+   * - 0x080
+     - ``MEAS_TICK``
+     - RO
+     - 0
+     - Number of measurement ticks since the front-end reset
+   * - 0x084
+     - ``MEAS_COUNT_LO``
+     - RO
+     - 0
+     - Count of the last tick, bits [31:0]
+   * - 0x088
+     - ``MEAS_COUNT_HI``
+     - RO
+     - 0
+     - Count of the last tick, bits [63:32]
+   * - 0x08C
+     - ``COUNT_LO``
+     - RO
+     - 0
+     - Live count at the read, bits [31:0]; the read also copies bits [63:32] for ``COUNT_HI``
+   * - 0x090
+     - ``COUNT_HI``
+     - RO
+     - 0
+     - Bits [63:32] copied by the last read of ``COUNT_LO``
+   * - 0x100 + 0x40 c
+     - Channel ``c`` registers
+     -
+     -
+     - See Channel registers
+
+Reads of ``CTRL``, ``CH_CMD`` and ``BIT_POP`` return 0. ``POWER_FORCE`` changes power only, never a result.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel ``c`` (0 to 11) has sixteen read-only registers at 0x100 + 0x40 c + offset. The first eight show the channel now, the last eight the measurement latched at the last tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Description
+   * - 0x00
+     - ``CH_STATUS``
+     - [1:0] ``STATE`` (0 idle, 1 starting or armed, 2 pull-in, 3 track), [2] ``STOPPING``, [3] ``PHASE_LOCK``, [4] ``BIT_SYNC``, [5] ``OVERRUN``, [12:8] ``BIT_POSITION``, [23:16] ``CN0``, [27:24] ``GENERATION``
+   * - 0x04
+     - ``CH_SOURCE``
+     - [9:0] G2 initial state, [10] ``SOFTWARE`` (started by ``CH_CMD``), [23:16] ``SEQ`` of the hit, [31:24] ``PRN`` of the hit (both 0 for a software start)
+   * - 0x08
+     - ``CH_START_LO``
+     - Start sample of the last start, bits [31:0]
+   * - 0x0C
+     - ``CH_START_HI``
+     - Start sample, bits [63:32]
+   * - 0x10
+     - ``CH_END_LO``
+     - Count at which the channel last stopped, bits [31:0]
+   * - 0x14
+     - ``CH_END_HI``
+     - Bits [63:32] of the same
+   * - 0x18
+     - ``CH_CARRIER``
+     - Carrier step in use
+   * - 0x1C
+     - ``CH_CODE``
+     - Code step in use
+   * - 0x20
+     - ``MEAS_STATUS``
+     - ``CH_STATUS`` bits [4:0], [12:8] and [23:16] at the tick
+   * - 0x24
+     - ``MEAS_CHIP``
+     - [9:0] prompt chip at the tick
+   * - 0x28
+     - ``MEAS_CODE_FRAC``
+     - Prompt code fraction at the tick, 2^-32 chip
+   * - 0x2C
+     - ``MEAS_EPOCHS``
+     - Code epochs since the start sample
+   * - 0x30
+     - ``MEAS_BITS``
+     - [4:0] millisecond in the bit, [31:8] bits started since bit sync
+   * - 0x34
+     - ``MEAS_CYCLES``
+     - Whole carrier cycles since the start sample, modulo 2^32
+   * - 0x38
+     - ``MEAS_PHASE``
+     - Carrier phase at the tick, 2^-32 cycle
+   * - 0x3C
+     - ``MEAS_CARRIER``
+     - Carrier step in use at the tick
+
+``STATE`` reads 0 while the channel is stopping. ``CH_STATUS`` fields other than ``STATE``, ``STOPPING``, ``OVERRUN`` and ``GENERATION`` read 0 while the channel is idle, starting, armed or stopping. ``CH_CARRIER`` and ``CH_CODE`` read 0 while the channel is idle.
+
+Channel states
+--------------
+
+A channel is idle after the front-end reset. A start (from a hit or from ``CH_CMD``) makes it starting: it holds the start's G2 initial state, start sample ``T``, code fraction ``F0``, carrier step ``C0`` and code step ``R0``, advances its generation number by one (modulo 16), clears ``OVERRUN`` and asks the loop engine to seed its loop state. Once the engine has done so it is armed. At count ``T`` it starts in pull-in. The loop results move it from pull-in to track, and a loss stop, decided by the engine, makes it idle again at the commit sample. A software stop makes a starting, armed or tracking channel stopping at once. It then correlates nothing, and it becomes idle exactly ``UPDATE_LAG`` samples after the stop, by which time the engine has retired it. Only an idle channel can be started.
+
+Channel correlation
+-------------------
+
+While a channel runs (pull-in or track), it processes every sample from count ``T`` on. Its state before the sample with count ``n`` is the carrier phase ``P`` (32 bits, 2^-32 cycle), the carrier cycle count ``Y`` (32 bits), the prompt chip ``k`` (0 to 1,022), the code fraction ``F`` (32 bits, 2^-32 chip), the carrier step ``C`` and the code step ``R``. At count ``T`` they are ``P = 0``, ``Y = 0``, ``k = 0``, ``F = F0``, ``C = C0`` and ``R = R0``.
+
+The code is the C/A code of the G2 initial state ``g``. The G1 register (polynomial 1 + x^3 + x^10) starts with all ten stages at one and the G2 register (1 + x^2 + x^3 + x^6 + x^8 + x^9 + x^10) with the stages 1 to 10 set from bits 9 to 0 of ``g``. Chip ``j`` is the exclusive or of the stage-10 outputs after ``j`` shifts, so chip 0 comes from the initial states, and a chip bit ``b`` has the value ``c = 1 - 2 b``. Let ``code[j]`` be that value for ``j`` taken modulo 1,023.
+
+With ``q`` the top three bits of ``P`` and the acquisition engine's 3-bit tables (``COS = 2, 1, -1, -2, -2, -1, 1, 2`` and ``SIN = 1, 2, 2, 1, -1, -2, -2, -1`` for ``q = 0`` to 7), the mixed sample is ``(i, q') = (v COS[q], -v SIN[q])``. The replicas are
+
+- prompt ``code[k]``,
+- early ``code[k + 1]`` when ``F >= 2^31``, otherwise ``code[k]``,
+- late ``code[k]`` when ``F >= 2^31``, otherwise ``code[k - 1]``,
+
+so early and late lie half a chip either side of the prompt. The six accumulators ``IE, QE, IP, QP, IL, QL`` add ``i`` and ``q'`` times each replica. A code period holds 16,367 to 16,369 samples for any code step within 5 kHz of Doppler, and every product is at most 6, so each sum fits in 18 bits and never wraps.
+
+After the sample, ``P`` becomes ``(P + C) mod 2^32`` and ``Y`` increases by one when that sum carried. ``F + R`` is formed in 33 bits, ``F`` takes its low 32 bits and, when it carried, ``k`` advances by one, from 1,022 to 0. The sample at which ``k`` moves from 1,022 to 0 is the last sample of a code period, and its count is that period's epoch ``E``. At every epoch the channel dumps the six sums including that sample, clears the accumulators for the next sample, and counts the epoch. The first period after a start is period 0, and the dump of period ``p`` carries ``m = p mod 20``.
+
+Results of the dump of period ``p`` apply from count ``E + UPDATE_LAG`` (the commit sample): that sample and all later ones use the new carrier step ``C`` and code step ``R``, and the channel's mode, flags, bit position and C/N0 change there. Every commit of a channel falls inside the period after the dumped one, because a period is far longer than ``UPDATE_LAG``.
+
+Loop engine arithmetic
+----------------------
+
+The engine holds for each channel a loop state that a start seeds and every dump updates. The results below are defined by integer arithmetic, with ``>>`` an arithmetic (flooring) shift, products exact, and every named quantity held at the width given so that nothing saturates or wraps except where said.
+
+Seeding
+~~~~~~~
+
+A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filters ``LD = LP = 0``, the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. ``IF_STEP`` is the register's value at the start. Every other register is read when a dump is processed, so a change applies from the next dump processed after the write.
+
+The code step of a start is ``R0 = 2^28 + aid(C0 - IF_STEP)``, with ``aid(d) = (sign_extend(d) x 43,577) >> 26`` for a 32-bit difference ``d`` read as signed. 43,577 is 2^26 / 1,540 rounded, so ``aid`` scales a carrier Doppler step to the code Doppler step.
+
+Vectoring
+~~~~~~~~~
+
+``vector(x, y)`` returns an angle ``z`` in units of 2^-16 cycle (65,536 per turn) and a magnitude ``x_N``. Its inputs are integers already scaled to at most 21 bits (see Scaling). When ``x < 0`` it first turns the vector by a quarter: with ``y >= 0``, ``(x, y)`` becomes ``(y, -x)`` and ``z = 16,384``, and with ``y < 0`` it becomes ``(-y, x)`` and ``z = -16,384``. Otherwise ``z = 0``. Then for ``i = 0`` to 13, with ``A = 8,192, 4,836, 2,555, 1,297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1`` (``round(65,536 atan(2^-i) / 2 pi)``):
+
+- when ``y >= 0``: ``x' = x + (y >> i)``, ``y' = y - (x >> i)``, ``z' = z + A[i]``,
+- otherwise: ``x' = x - (y >> i)``, ``y' = y + (x >> i)``, ``z' = z - A[i]``,
+
+with both updates from the old ``x`` and ``y``. ``x`` and ``y`` are 24-bit signed values and ``z`` is 17-bit signed. ``x_N`` is ``x`` after the last step.
+
+``divide(a, b)`` for ``b > 0`` and ``|a| <= b`` returns a quotient in Q15: with ``y = a`` and ``z = 0``, for ``i = 0`` to 15, when ``y >= 0``: ``y' = y - (b >> i)``, ``z' = z + 2^(15 - i)``, otherwise ``y' = y + (b >> i)``, ``z' = z - 2^(15 - i)``. The result is ``z`` (17-bit signed). ``y`` is 32-bit signed. ``divide(a, 0)`` is 0.
+
+Scaling
+~~~~~~~
+
+``scale(list)`` shifts every value of a list by one common amount so that the largest magnitude has exactly 20 significant bits. With ``B`` the bit length of the OR of the values' magnitudes (0 when all are 0), each value ``u`` becomes ``u << (20 - B)`` when ``B <= 20`` and ``u >> (B - 20)`` otherwise.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+For a dump with sums ``IE, QE, IP, QP, IL, QL``:
+
+- PLL: with ``(a, b) = (IP, QP)``, negated both when ``IP < 0``, ``theta = z`` of ``vector(scale(a, b))``. It lies within a quarter turn.
+- FLL: ``cross = IPp QP - QPp IP`` and ``dot = IPp IP + QPp QP`` (signed, 38 bits), ``phi = z`` of ``vector(scale(dot, cross))``, a four-quadrant angle. After a start the first dump has ``IPp = QPp = 0``, so ``phi = 0``.
+- DLL: ``(ie, qe, il, ql) = scale(IE, QE, IL, QL)``, with ``(ie, qe)`` negated both when ``ie < 0`` and ``(il, ql)`` likewise. ``EM`` and ``LM`` are the magnitudes ``x_N`` of ``vector(ie, qe)`` and ``vector(il, ql)``, and ``D = divide(EM - LM, EM + LM)``.
+
+Loop filters
+~~~~~~~~~~~~
+
+The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, the pull-in half of ``FLL_GAIN`` and ``DLL_GAIN`` in pull-in, the track ones in track), all unsigned 16-bit.
+
+- ``W' = W + K2 theta + ((KF phi) << 8)``, 56-bit signed.
+- ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
+- ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
+
+``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset gains come from a second-order PLL of 15 Hz (pull-in) and 10 Hz (track) noise bandwidth with a damping of 0.707 (``K1 = 2 zeta omega_n x 262.4``, ``K2 = omega_n^2 x 0.001 x 262.4 x 256``), a first-order FLL of 10 Hz in pull-in and none in track (``KF = 4 B x 262.4``) and a first-order DLL of 2 Hz and 1 Hz (``KD = 4 B x 2^32 / 16.368e6``).
+
+Lock and loss
+~~~~~~~~~~~~~
+
+``NBD = IP^2 - QP^2`` and ``NBP = IP^2 + QP^2``. With ``s = LOCK_SHIFT``, ``LD' = LD + ((NBD - LD) >> s)`` and ``LP' = LP + ((NBP - LP) >> s)``, each 40-bit signed. The dump is in phase (``ok``) when ``256 LD' >= LOCK_THRESHOLD x LP'`` and out of lock (``bad``) when ``256 LD' < LOSS_THRESHOLD x LP'``. ``PHASE_LOCK`` is ``ok``.
+
+In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and returns to 0 otherwise, and the channel is lost when it reaches ``LOSS_TIME``. A register value of 0 for these times acts as 1.
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+Bit synchronization runs on dumps that find the channel already in track and not yet synchronized. When ``IP`` and ``IPp`` differ in sign (a value is negative or not), the histogram bin ``m`` of the dump increases by one, saturating at 255. Then, with ``h`` the new value of bin ``m``: when ``m = best``, ``best_count = h``; otherwise when ``h > best_count``, ``second = best_count``, ``best = m`` and ``best_count = h``; otherwise when ``h > second``, ``second = h``. So ``best`` is the first bin to reach the highest count and ``second`` is the highest count of the other bins. When ``best_count - second >= BITSYNC_MARGIN`` after this update, the channel is synchronized with ``BIT_POSITION = best``: a data bit starts with every period ``p`` for which ``p mod 20 = best``.
+
+Data bits
+~~~~~~~~~
+
+On dumps that find the channel already synchronized: when ``m = BIT_POSITION``, ``bit_sum = IP`` and ``bit_active = 1``. Otherwise, when ``bit_active``, ``bit_sum`` adds ``IP`` (23-bit signed). When ``bit_active`` and ``m = (BIT_POSITION + 19) mod 20``, the bit is complete: its entry is the channel, the bit ``bit_sum < 0`` and the index ``bit_index``, and ``bit_index`` increases by one modulo 2^16. The first bit is therefore the first whole bit after synchronization, with index 0.
+
+C/N0
+~~~~
+
+Every dump adds ``|IP|`` to ``S1`` and ``NBP`` to ``S2`` and counts ``cn0_count``. When ``cn0_count`` reaches ``2^w`` with ``w = min(CN0_LOG, 10)``, the estimate is made and ``S1``, ``S2`` and ``cn0_count`` return to 0. With ``num = S1^2`` and ``den = (S2 << w) - S1^2``, ``CN0`` becomes 255 when ``den <= 0``, 0 when ``num = 0``, and otherwise
+
+``CN0 = clamp((L(num) - L(den) + 30 x 65,536 + 256 x CN0_OFFSET + 8,192) >> 14, 0, 255)``
+
+in steps of 0.25 dB-Hz. ``L(u)`` is ``10 log10(u)`` in units of 2^-16 dB: with ``e`` the index of the highest set bit of ``u`` and ``f`` the six bits below it (``floor(u x 2^(6 - e)) - 64``), ``L(u) = 197,283 e + T[f]`` with ``T[f] = round(655,360 log10(1 + f / 64))``. ``CN0`` keeps its value between estimates and reads 0 before the first one.
+
+Outcome of a dump
+~~~~~~~~~~~~~~~~~
+
+Each dump's results are committed together at its commit sample: ``C``, ``R``, the mode, ``PHASE_LOCK``, ``BIT_SYNC`` and ``BIT_POSITION``, ``CN0``, a loss stop and a bit entry. The previous prompt becomes ``IPp = IP``, ``QPp = QP``. A lost channel stops at the commit sample: that sample is not processed, ``CH_END`` takes its count, and the bit entry of the same dump, if any, is still pushed.
+
+Starts
+------
+
+Hits
+~~~~
+
+A hit taken by the block at count ``N`` (its acceptance) is checked in this order, and the first failing check drops it:
+
+#. ``PRN`` is not in the table below: ``BAD_PRN``.
+#. ``s_hit_start_count > N``: ``AHEAD``.
+#. ``N - s_hit_start_count > HIT_AGE``: ``TOO_OLD``.
+#. No channel is idle and unreserved: ``NO_CHANNEL``.
+
+A dropped hit sets its flag in ``FLAGS``, its counter in ``DROP_COUNTS`` and ``IRQ_STATUS.HIT_DROP``. Every hit is taken, dropped or not, so the acquisition engine's result port never stalls for long.
+
+A hit that passes reserves the lowest-numbered idle channel at ``N``. With ``S`` the start count, ``p`` the code phase and ``d`` the Doppler of the hit, the carrier step is ``C0 = (IF_STEP + 65,600 d) mod 2^32``. The hit's code epoch lies at sample ``S + p`` and recurs with the period ``16,368 x 2^32 - 11,155,759 d`` in units of 2^-32 sample (the code period at the Doppler ``250 d`` Hz, with 11,155,759 = 16,368 x 250 / 1,575.42e6 x 2^32 rounded). The epoch ``X`` (in 2^-32 sample) starts at ``(S + p) x 2^32`` and advances by one period at a time until ``X >= (N + START_MARGIN) x 2^32``. The start sample is ``T = ceil(X / 2^32)`` and the code fraction is ``F0 = ((T x 2^32 - X) x R0) >> 32``, the code advance from the epoch to that sample. The channel is started with ``T``, ``F0``, ``C0``, ``R0`` and the G2 initial state of the PRN, ``CH_SOURCE`` records the PRN and the hit's ``SEQ``, and the hit's ``s_hit_peak`` and ``s_hit_noise`` are not used. The stepping takes at most 1,100 cycles for any ``HIT_AGE``, during which the next hit waits with ``s_hit_ready`` low.
+
+The G2 initial state of a PRN is the state of the G2 register after ``(1,023 - delay) mod 1,023`` shifts from all ones, read with stage 1 as bit 9, where the delays are
+
+.. list-table::
+   :header-rows: 1
+
+   * - PRN
+     - G2 delays in chips
+   * - 1 to 32 (GPS)
+     - 5, 6, 7, 8, 17, 18, 139, 140, 141, 251, 252, 254, 255, 256, 257, 258, 469, 470, 471, 472, 473, 474, 509, 512, 513, 514, 515, 516, 859, 860, 861, 862
+   * - 120 to 158 (SBAS)
+     - 145, 175, 52, 21, 237, 235, 886, 657, 634, 762, 355, 1,012, 176, 603, 130, 359, 595, 68, 386, 797, 456, 499, 883, 307, 127, 211, 121, 118, 163, 628, 853, 484, 289, 811, 202, 1,021, 463, 568, 904
+   * - 193 to 202 (QZSS)
+     - 339, 208, 711, 189, 263, 537, 663, 942, 173, 900
+
+Software starts and stops
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``CH_CMD`` write with ``START`` at count ``N`` starts channel ``CHANNEL`` with ``T = START_SAMPLE``, ``F0 = START_CODE``, ``C0 = START_CARRIER``, ``R0 = 2^28 + aid(C0 - IF_STEP)`` and ``START_G2``. It is refused, with nothing started, when the channel is not idle or is reserved by a hit (``FLAGS.START_BUSY``), or when ``T < N + START_MARGIN`` (``FLAGS.START_LATE``), and a refusal sets ``IRQ_STATUS.START_ERROR``. A write with ``STOP`` at count ``N`` stops a starting, armed or tracking channel: it processes no sample from count ``N`` on, ``CH_END`` takes ``N``, every dump not yet committed is discarded, and the channel is stopping until count ``N + UPDATE_LAG``, when it becomes idle. A stop of an idle or stopping channel has no effect. A write with both bits set acts as a stop alone.
+
+Bit FIFO
+--------
+
+The bit FIFO holds 32 entries. An entry is pushed at its commit sample. Entries committed at the same sample enter in channel order, lowest first, and an entry that finds the FIFO full is dropped, which sets ``FLAGS.FIFO_FULL`` and ``IRQ_STATUS.FIFO_FULL`` and counts in ``FIFO_DROPS``. A pop in the same cycle acts first, so a full FIFO then takes one entry. ``IRQ_STATUS.FIFO_LEVEL`` is set in each cycle in which an entry is pushed and the level after the push is at least ``FIFO_THRESHOLD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [3:0]
+     - ``CHANNEL``
+   * - [4]
+     - ``BIT``, 1 when the bit's prompt sum is negative
+   * - [31:16]
+     - ``INDEX``, the bit's index since the channel's start, modulo 2^16
+
+A pop of an empty FIFO sets ``FLAGS.POP_EMPTY`` and changes nothing else. The navigation message's 180-degree ambiguity is left to software.
+
+Measurements
+------------
+
+A measurement tick happens at the counts ``M_PERIOD``, ``2 M_PERIOD`` and so on after the front-end reset, with ``M_PERIOD`` the value of ``MEAS_PERIOD``, and at the count at which ``CTRL.MEAS_REQUEST`` is written. A write of ``MEAS_PERIOD`` at count ``N`` places the next periodic tick at ``N + MEAS_PERIOD``, and a value of 0 stops periodic ticks. Two ticks at one count are one tick. A tick at count ``n`` increments ``MEAS_TICK``, stores ``n`` in ``MEAS_COUNT``, sets ``IRQ_STATUS.MEAS`` and latches, for every channel, the values that apply to the sample with count ``n``:
+
+- ``MEAS_STATUS`` from ``CH_STATUS``,
+- ``MEAS_CHIP`` and ``MEAS_CODE_FRAC`` from ``k`` and ``F``,
+- ``MEAS_EPOCHS``, the number of epochs at counts below ``n`` since the start,
+- ``MEAS_BITS``, 0 before bit sync is committed, and after it the millisecond in the bit ``(MEAS_EPOCHS - BIT_POSITION) mod 20`` in [4:0] and in [31:8] the number of periods ``p`` with ``p mod 20 = BIT_POSITION`` from the period after the synchronizing dump up to period ``MEAS_EPOCHS`` (modulo 2^24),
+- ``MEAS_CYCLES`` and ``MEAS_PHASE`` from ``Y`` and ``P``,
+- ``MEAS_CARRIER`` from ``C``.
+
+A channel that is not running at count ``n`` latches 0 in every field except ``MEAS_STATUS``, which holds its state. A tick at a commit sample sees the committed values, and a tick at a start sample sees ``k = 0``, ``F = F0``, ``P = 0`` and ``MEAS_EPOCHS = 0``. The latched set stays until the next tick, so software reads ``MEAS_TICK`` before and after the channel registers to detect an overwrite.
+
+Interrupts
+----------
+
+``irq`` is the register ``(IRQ_STATUS & IRQ_ENABLE) != 0``, one ``fe_clk`` cycle after the status and enable it reflects. The status bits are set by these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - ``LOCK``
+     - A channel's mode becomes track at a commit sample
+   * - ``BIT_SYNC``
+     - A channel's bit synchronization is committed
+   * - ``LOSS``
+     - A channel is lost at a commit sample
+   * - ``MEAS``
+     - A measurement tick
+   * - ``FIFO_LEVEL``
+     - See Bit FIFO
+   * - ``FIFO_FULL``
+     - A bit entry is dropped
+   * - ``HIT_DROP``
+     - A hit is dropped
+   * - ``OVERRUN``
+     - A channel sets ``OVERRUN``
+   * - ``START_ERROR``
+     - A software start is refused
+
+Same-cycle outcomes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A software start and a hit reserve in one cycle
+     - The software start takes its channel first, and the hit reserves the lowest channel still idle
+   * - A software start of a channel that a hit has reserved
+     - Refused, ``START_BUSY``
+   * - A stop at a channel's epoch or commit sample
+     - The stop acts, and the dump or commit is discarded
+   * - A stop of a channel that a hit has reserved but not yet started
+     - No effect, and the hit's start follows
+   * - A tick at a commit or start sample
+     - The tick sees the committed values, or the start values
+   * - A periodic tick and ``MEAS_REQUEST`` at one count
+     - One tick
+   * - A push and a pop in one cycle
+     - The pop acts first
+   * - Entries of several channels at one commit sample
+     - Pushed in channel order, and the highest channels are dropped first when the FIFO fills
+   * - A W1C write and a new event on one bit
+     - The bit stays set
+   * - A write of a loop register while dumps are in flight
+     - Dumps processed after the write use the new value (which depends on the engine's order, so tests write them only while no channel runs)
+
+Faults of the design
+--------------------
+
+Two conditions cannot happen in a correct design and are covered by bound assertions. A channel that reaches an epoch while its previous dump is still waiting for the engine replaces the waiting dump, and a channel whose results have not arrived by their commit sample keeps its old values, and in both cases it sets ``OVERRUN``. A start whose engine seeding has not finished by its start sample is started when the seeding finishes, and also sets ``OVERRUN``. With every channel's epoch in one cycle the engine finishes all twelve dumps within three quarters of ``UPDATE_LAG``.
+
+Power
+-----
+
+A channel's clock runs only while it is not idle or is being started, and the loop engine's clock only while it holds a request or a result. The state RAM sleeps while no channel is busy and the engine is idle, and the engine waits for it to wake. Each domain's reset forces its clock gates on, so every gated unit sees the synchronous reset. The inputs of an idle unit hold still. ``POWER_FORCE`` and ``test_en`` keep gates open.
+
+Targets
+-------
+
+These are the block's own specification figures. Statistics are measured on the bit-exact reference model, on seeds other than those used to choose defaults, and a set of runs through the RTL must equal the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Channels
+     - 12 at once, every dump served within ``UPDATE_LAG``
+   * - Pull-in, 35 dB-Hz, static, code error up to 3 samples and Doppler error up to 250 Hz
+     - Phase lock (track) within 500 ms in at least 95% of 200 trials
+   * - Tracking
+     - Lock kept for 10 s at 30 dB-Hz, and at 40 dB-Hz with a Doppler rate of 50 Hz/s; RMS code tracking error at most 0.05 chip at 35 dB-Hz
+   * - Bits, 35 dB-Hz
+     - Bit sync at the right millisecond within 2 s in at least 99% of 200 trials, and no bit error in 1,500 bits
+   * - C/N0, 30 to 45 dB-Hz
+     - Within 1 dB of the truth, averaged over 1 s
+   * - Loss
+     - Reported within 200 ms after the signal is removed, and no loss in 10 s at 35 dB-Hz
+   * - Power
+     - No enabled clock on an idle channel, the engine's enable high for no more than 105% of its busy cycles, the state RAM asleep with no channel running
+   * - Timing
+     - ``fe_clk`` 16.368 MHz and ``clk`` 360.096 MHz in ASAP7

@@ -1,0 +1,163 @@
+Stresa-ACQ tracking baseband microarchitecture
+==============================================
+
+The tracking baseband is built from six units around one sample stage. Everything but the bus side of the bridge runs on ``fe_clk``. The channels and the loop engine run on gated copies of it, and the registers, the handoff, the power controller and the sample stage run on the free-running clock. The tracking interface specification defines every result, and this document fixes how the units share the work and what passes between them.
+
+.. code-block:: text
+
+                clk domain                 |  fe_clk domain
+   APB4 ------> bridge (request/acknowledge)-+--> registers: configuration, commands, measurement latches,
+   hit port --> bridge (request/acknowledge)-+--> handoff     bit FIFO, interrupt
+                                             |       | start bus (one-hot)          ^ status, measurement,
+   fe_sample ------------------------------- +--> sample stage (count, sample)      | events, bit entries
+                                             |       v                              |
+                                             +--> channel 0 .. 11 -----------------+
+                                             |       | dumps, starts, stops  ^ results (shared bus)
+                                             +--> loop engine: arbiter, CORDIC, multiplier, state RAM
+                                             +--> power: channel and engine clock gates, state RAM sleep
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Clock
+   * - Top and sample stage
+     - ``sacq_trk``, ``sacq_sample_counter``
+     - ``fe_clk``
+   * - Bridge
+     - ``sacq_trk_bridge``
+     - ``clk`` and ``fe_clk``
+   * - Registers
+     - ``sacq_trk_regs``, ``sacq_trk_bit_fifo``
+     - ``fe_clk``
+   * - Handoff
+     - ``sacq_trk_handoff``, ``sacq_trk_prn_table``
+     - ``fe_clk``
+   * - Channel
+     - ``sacq_trk_channel``, ``sacq_trk_code_gen``
+     - gated ``fe_clk``, one gate per channel
+   * - Loop engine
+     - ``sacq_trk_loop`` and its datapath modules
+     - gated ``fe_clk``
+   * - Power
+     - ``sacq_trk_power``
+     - ``fe_clk``
+
+The wrappers of the acquisition engine are shared: ``sacq_reset_sync``, ``sacq_sync``, ``sacq_clock_gate`` and ``sacq_ram_sp``. The widths, fields, register addresses and reset values are in ``rtl/include/sacq_trk_defs.vh``.
+
+Sample stage
+------------
+
+``sacq_sample_counter`` is the acquisition engine's counter. The top registers each sample together with the count of that sample, so in every ``fe_clk`` cycle ``sample_reg`` holds the sample whose count is ``count_reg``, and ``count_valid_reg`` is high from the first counted sample on. Every unit reads ``count_reg``. "In the cycle of count ``n``" below means the cycle in which ``count_reg`` is ``n``. A unit's registers during that cycle hold its state before sample ``n``, and the edge that ends the cycle applies sample ``n``.
+
+Bridge
+------
+
+The bridge carries each APB access and each hit from ``clk`` to ``fe_clk`` with a four-phase request and acknowledge over held buses, in the same way as the acquisition engine's capture crossing. The bus side holds the address, data and hit fields stable from its request until the acknowledge returns. Each side synchronizes the other side's reset pin, and the bus side completes every access at once with ``PSLVERR`` while its copy of the front-end reset is asserted, as the specification requires.
+
+On the front-end side the bridge drives the register port and the hit port below. It issues a new ``reg_req`` only after the ``reg_resp`` of the previous one, and it holds ``hit_valid`` and the hit fields until ``hit_take``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``reg_req``
+     - One-cycle pulse per access. ``reg_write``, ``reg_addr``, ``reg_wdata`` and ``reg_strb_ok`` (``PSTRB`` was 0xF) are stable from this cycle until ``reg_resp``
+   * - ``reg_resp``, ``reg_rdata``, ``reg_slverr``
+     - One-cycle pulse exactly one cycle after ``reg_req``, with the read data and the error
+   * - ``hit_valid`` and the ``hit_*`` fields
+     - A hit waits, held until ``hit_take``
+   * - ``hit_take``
+     - One-cycle pulse from the handoff: it has copied the fields
+
+Registers
+---------
+
+An access acts in its ``reg_req`` cycle. A read returns the values of that cycle. A write changes a register at the edge that ends the cycle, and every command it makes (``ch_stop``, ``sw_start``, a measurement request) is a registered pulse in the next cycle, so a write in the cycle of count ``N`` acts at count ``N + 1``: a stop processes no sample from ``N + 1`` on, a software start is judged against ``N + 1``, a measurement request ticks at ``N + 1`` and a write of ``MEAS_PERIOD`` places the next periodic tick at ``N + 1 + MEAS_PERIOD``. A W1C write clears bits at the same edge unless an event sets them there.
+
+The measurement bank latches, in the cycle of a tick's count, every channel's ``status`` and ``meas`` buses. The bit FIFO takes the entries of every channel whose ``bit_valid`` is high in one cycle, lowest channel first, in one write at the end of that cycle. ``irq`` is a register loaded every cycle with ``(IRQ_STATUS & IRQ_ENABLE) != 0`` from the status register's current value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - Configuration outputs
+     - The registers ``IF_STEP`` to ``CN0_CFG``, ``HIT_AGE`` and ``POWER_FORCE`` as stored
+   * - ``sw_start`` and ``sw_start_*``
+     - One-cycle pulse of a ``CH_CMD`` start, with the channel and the ``START_*`` registers
+   * - ``sw_refused_busy``, ``sw_refused_late``
+     - One-cycle pulses from the handoff when it refuses a software start
+   * - ``drop_*``
+     - One-cycle pulses from the handoff when it drops a hit, one reason each
+   * - ``ch_stop``
+     - One-hot one-cycle pulse of a ``CH_CMD`` stop
+
+Handoff
+-------
+
+The handoff takes a waiting hit when it is idle. In the ``hit_take`` cycle of count ``N`` it looks up the PRN, checks the start count against ``N`` and ``HIT_AGE``, and reserves the lowest channel that is idle and not reserved, or drops the hit. A kept hit then steps its epoch one code period per cycle, computes the code fraction with one 32 by 32 multiply, and issues the start. The reservation ends with the start. A software start (``sw_start`` at count ``N + 1``) is judged in its own cycle and issued in the next, and it is served first when it meets a hit reservation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``ch_idle``
+     - From each channel: it is idle. It falls in the cycle after ``start_valid``
+   * - ``start_valid``
+     - One-hot one-cycle pulse that starts a channel
+   * - ``start_data``
+     - Fields ``START_*_LSB`` of the include file: G2 state, start sample ``T``, code fraction ``F0``, carrier step ``C0``, code step ``R0``, Doppler step ``C0 - IF_STEP``, PRN, sequence number and the software flag, stable in the ``start_valid`` cycle
+
+Channel
+-------
+
+A channel holds its start values, its numerically controlled oscillators, its G1 and G2 registers with a three-chip window (late, prompt, early), six 18-bit accumulators, a dump register, a pending result register, and its counters of epochs, milliseconds in the bit and bits. It is loaded at the edge that ends the cycle of count ``T - 1``, so that in the cycle of count ``T`` it processes sample ``T`` with its start state. Results are moved from the pending register into the live registers at the edge that ends the cycle of count ``E + UPDATE_LAG - 1``, so the commit sample uses them, and the events and bit entry of a commit are pulses in the cycle of the commit sample.
+
+Toward the loop engine a channel raises one request at a time: ``REQ_START`` from its start until the engine's ``done``, ``REQ_STOP`` from a stop until ``done``, and ``REQ_DUMP`` from an epoch until ``take``. The engine's ``take`` pulse copies the request (the dump word or the seed). A result arrives as a ``res_valid`` pulse with ``res_data`` on the shared bus, and the channel keeps it only when its generation matches and the channel is running, so a result of a stopped or restarted channel is dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``req``, ``req_kind``
+     - Request level and kind, held until ``take`` (dump) or ``done`` (start, stop)
+   * - ``dump``
+     - Fields ``DUMP_*_LSB``: the six sums, the generation and ``m``, stable while a dump is requested
+   * - ``seed_doppler``
+     - ``C0 - IF_STEP`` of the start, stable while a start is requested
+   * - ``take``, ``done``
+     - One-cycle pulses from the engine
+   * - ``res_valid``, ``res_data``
+     - One-cycle pulse and the shared result word (fields ``RES_*``)
+   * - ``busy``
+     - The channel is not idle (its clock must run)
+   * - ``status``, ``source``, ``start_sample``, ``end_sample``, ``carrier``, ``code``
+     - ``CH_STATUS``, ``CH_SOURCE``, ``CH_START``, ``CH_END``, ``CH_CARRIER`` and ``CH_CODE`` as the specification gives them, valid in every cycle
+   * - ``meas``
+     - The measurement fields (``MEAS_*_LSB``) that apply to the sample of the current cycle, zero while the channel is not running
+   * - ``lock_event``, ``sync_event``, ``loss_event``, ``overrun_event``
+     - One-cycle pulses, the first three in the cycle of the commit sample
+   * - ``bit_valid``, ``bit_value``, ``bit_index``
+     - A bit entry, pulsed in the cycle of its commit sample
+
+A stopping channel becomes idle at the edge that ends the cycle of count ``N + UPDATE_LAG - 1``, with ``N`` the stop's count. Every output that must read zero while the channel is idle is cleared before the channel's clock stops.
+
+Loop engine
+-----------
+
+The engine serves the channels' requests in round-robin order, one at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state and a stop marks the state free, each answered with ``done``. The datapath has one CORDIC unit that runs one vectoring or division step per cycle, one signed multiplier of one product per cycle, and a leading-one and shift unit for the scaling and the logarithm. The state RAM is one single-port ``sacq_ram_sp`` of ``CHANNELS`` rows, read and written by the engine alone.
+
+With every channel's epoch in one cycle the twelve dumps must be done within ``UPDATE_LAG x 3 / 4 = 3,072`` cycles, so a dump, RAM access included, takes at most 256 cycles. ``busy`` is high while the engine holds a request or a result, and it drives the engine's clock gate.
+
+Power
+-----
+
+The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM sleeps while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. ``test_en`` opens every gate through the gate's test input.

@@ -1,0 +1,16 @@
+// paths are relative to the repository root
+rtl/common/sacq_clock_gate.v
+rtl/common/sacq_ram_sp.v
+rtl/common/sacq_reset_sync.v
+rtl/common/sacq_sample_counter.v
+rtl/common/sacq_sync.v
+rtl/trk/sacq_trk_bridge.v
+rtl/trk/sacq_trk_regs.v
+rtl/trk/sacq_trk_bit_fifo.v
+rtl/trk/sacq_trk_handoff.v
+rtl/trk/sacq_trk_prn_table.v
+rtl/trk/sacq_trk_channel.v
+rtl/trk/sacq_trk_code_gen.v
+rtl/trk/sacq_trk_loop.v
+rtl/trk/sacq_trk_power.v
+rtl/trk/sacq_trk.v

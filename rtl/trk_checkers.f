@@ -1,0 +1,1 @@
+// paths are relative to the repository root
