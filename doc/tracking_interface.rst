@@ -161,7 +161,7 @@ Clocks and resets
 
 A front-end reset (``fe_rst_n`` low) stops every channel and clears the sample counter, every register (they return to their reset values), the bit FIFO, the measurement latches and the interrupt. While the bus side's synchronized copy of the front-end reset is asserted, every APB access completes in the first cycle of its access phase with ``PSLVERR`` high and read data 0, an access that was waiting for the front end completes in the same way, and ``s_hit_ready`` stays low. The bus side sees a front-end reset within three ``clk`` cycles of ``fe_rst_n`` falling, while ``clk`` runs. An access whose request reached the front end before its reset may or may not have acted. After ``fe_rst_n`` rises, accesses wait for the front end again as soon as the bus side's copy of its reset is released.
 
-A bus reset (``rst_n`` low) clears the bus side only. The channels keep tracking and every register keeps its value. While the bus side is in reset ``s_apb_pready`` and ``s_hit_ready`` stay low. An APB write or hit that was in flight when ``rst_n`` fell may or may not have acted on the front end, exactly once or not at all. An APB access that starts in the first cycle after the bus side's reset is released is served normally.
+A bus reset (``rst_n`` low) clears the bus side only. The channels keep tracking and every register keeps its value. While the bus side is in reset ``s_apb_pready`` and ``s_hit_ready`` stay low. An APB write or hit that was in flight when ``rst_n`` fell may or may not have acted on the front end. A master or hit source that offers it again after the reset makes it act again, so the integration resets the APB master and the acquisition engine's result port with ``rst_n``. An APB access that starts in the first cycle after the bus side's reset is released is served normally.
 
 The interrupt is a register in the ``fe_clk`` domain, so it never glitches and still rises while ``clk`` is stopped. The system's interrupt controller synchronizes it.
 
@@ -179,7 +179,8 @@ An access is carried to the front end by a request and acknowledge handshake on 
 
 - any access while the bus side sees the front end in reset (read data 0, nothing acts),
 - a write with ``PSTRB`` other than 0xF (ignored),
-- a ``CH_CMD`` write that names a channel at or above ``CHANNELS`` (ignored).
+- a ``CH_CMD`` write that names a channel at or above ``CHANNELS`` (ignored),
+- a write of a loop register while a channel is busy (ignored, see Seeding).
 
 Reads of unlisted addresses return 0 and writes to them or to read-only registers are ignored, without an error. Writing 1 to a W1C bit clears it, and a bit that is set by hardware in the same cycle stays set.
 
@@ -234,7 +235,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x01C
      - ``PLL_TRACK``
      - RW
-     - 0x5D6A_1B58
+     - 0x91F4_222E
      - [15:0] ``K1``, [31:16] ``K2`` in track
    * - 0x020
      - ``FLL_GAIN``
@@ -249,12 +250,12 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x028
      - ``LOCK_CFG``
      - RW
-     - 0x0005_3373
+     - 0x0004_3373
      - [7:0] ``LOCK_THRESHOLD``, [15:8] ``LOSS_THRESHOLD``, [19:16] ``LOCK_SHIFT``
    * - 0x02C
      - ``LOCK_TIME``
      - RW
-     - 0x0064_0032
+     - 0x003C_0032
      - [15:0] ``LOCK_TIME``, [31:16] ``LOSS_TIME``, in milliseconds (dumps)
    * - 0x030
      - ``PULL_IN_CFG``
@@ -300,7 +301,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``START_G2``
      - RW
      - 0
-     - [9:0] G2 initial state of a software start
+     - [9:0] G2 initial state of a software start, [16] ``NO_BITS`` (start without data bits)
    * - 0x054
      - ``START_SAMPLE_LO``
      - RW
@@ -390,7 +391,7 @@ Channel ``c`` (0 to 11) has sixteen read-only registers at 0x100 + 0x40 c + offs
      - [1:0] ``STATE`` (0 idle, 1 starting or armed, 2 pull-in, 3 track), [2] ``STOPPING``, [3] ``PHASE_LOCK``, [4] ``BIT_SYNC``, [5] ``OVERRUN``, [12:8] ``BIT_POSITION``, [23:16] ``CN0``, [27:24] ``GENERATION``
    * - 0x04
      - ``CH_SOURCE``
-     - [9:0] G2 initial state, [10] ``SOFTWARE`` (started by ``CH_CMD``), [23:16] ``SEQ`` of the hit, [31:24] ``PRN`` of the hit (both 0 for a software start)
+     - [9:0] G2 initial state, [10] ``SOFTWARE`` (started by ``CH_CMD``), [11] ``NO_BITS``, [23:16] ``SEQ`` of the hit, [31:24] ``PRN`` of the hit (both 0 for a software start)
    * - 0x08
      - ``CH_START_LO``
      - Start sample of the last start, bits [31:0]
@@ -456,7 +457,7 @@ With ``q`` the top three bits of ``P`` and the acquisition engine's 3-bit tables
 
 so early and late lie half a chip either side of the prompt. The six accumulators ``IE, QE, IP, QP, IL, QL`` add ``i`` and ``q'`` times each replica. A code period holds 16,367 to 16,369 samples for any code step within 5 kHz of Doppler, and every product is at most 6, so each sum fits in 18 bits and never wraps.
 
-After the sample, ``P`` becomes ``(P + C) mod 2^32`` and ``Y`` increases by one when that sum carried. ``F + R`` is formed in 33 bits, ``F`` takes its low 32 bits and, when it carried, ``k`` advances by one, from 1,022 to 0. The sample at which ``k`` moves from 1,022 to 0 is the last sample of a code period, and its count is that period's epoch ``E``. At every epoch the channel dumps the six sums including that sample, clears the accumulators for the next sample, and counts the epoch. The first period after a start is period 0, and the dump of period ``p`` carries ``m = p mod 20``.
+After the sample, ``P`` becomes ``(P + C) mod 2^32`` and ``Y`` increases by one when that sum carried. ``F + R`` is formed in 33 bits, ``F`` takes its low 32 bits and, when it carried, ``k`` advances by one, from 1,022 to 0. The sample at which ``k`` moves from 1,022 to 0 is the last sample of a code period, and its count is that period's epoch ``E``. At every epoch the channel dumps the six sums including that sample, clears the accumulators for the next sample, and counts the epoch. The first period after a start is period 0, and the dump of period ``p`` carries ``m = p mod 20``, which the channel keeps in a counter of its own so that it never depends on the 32-bit epoch count.
 
 Results of the dump of period ``p`` apply from count ``E + UPDATE_LAG`` (the commit sample): that sample and all later ones use the new carrier step ``C`` and code step ``R``, and the channel's mode, flags, bit position and C/N0 change there. Every commit of a channel falls inside the period after the dumped one, because a period is far longer than ``UPDATE_LAG``.
 
@@ -468,14 +469,14 @@ The engine holds for each channel a loop state that a start seeds and every dump
 Seeding
 ~~~~~~~
 
-A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filters ``LD = LP = 0``, the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. ``IF_STEP`` is the register's value at the start. Every other register is read when a dump is processed, so a change applies from the next dump processed after the write.
+A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filters ``LD = LP = 0``, the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. It also records whether the start has data bits. The loop registers (``IF_STEP``, ``PLL_PULL_IN``, ``PLL_TRACK``, ``FLL_GAIN``, ``DLL_GAIN``, ``LOCK_CFG``, ``LOCK_TIME``, ``PULL_IN_CFG`` and ``CN0_CFG``) can be written only while every channel is idle. A write while any channel is busy is refused with ``PSLVERR`` and changes nothing, so every dump of a run uses the same values and the results never depend on the order in which the engine serves the channels.
 
 The code step of a start is ``R0 = 2^28 + aid(C0 - IF_STEP)``, with ``aid(d) = (sign_extend(d) x 43,577) >> 26`` for a 32-bit difference ``d`` read as signed. 43,577 is 2^26 / 1,540 rounded, so ``aid`` scales a carrier Doppler step to the code Doppler step.
 
 Vectoring
 ~~~~~~~~~
 
-``vector(x, y)`` returns an angle ``z`` in units of 2^-16 cycle (65,536 per turn) and a magnitude ``x_N``. Its inputs are integers already scaled to at most 21 bits (see Scaling). When ``x < 0`` it first turns the vector by a quarter: with ``y >= 0``, ``(x, y)`` becomes ``(y, -x)`` and ``z = 16,384``, and with ``y < 0`` it becomes ``(-y, x)`` and ``z = -16,384``. Otherwise ``z = 0``. Then for ``i = 0`` to 13, with ``A = 8,192, 4,836, 2,555, 1,297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1`` (``round(65,536 atan(2^-i) / 2 pi)``):
+``vector(x, y)`` returns an angle ``z`` in units of 2^-16 cycle (65,536 per turn) and a magnitude ``x_N``. Its inputs are integers already scaled to at most 21 bits (see Scaling). When ``x = y = 0`` it returns ``z = 0`` and ``x_N = 0``. Otherwise, when ``x < 0`` it first turns the vector by a quarter: with ``y >= 0``, ``(x, y)`` becomes ``(y, -x)`` and ``z = 16,384``, and with ``y < 0`` it becomes ``(-y, x)`` and ``z = -16,384``. Otherwise ``z = 0``. Then for ``i = 0`` to 13, with ``A = 8,192, 4,836, 2,555, 1,297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1`` (``round(65,536 atan(2^-i) / 2 pi)``):
 
 - when ``y >= 0``: ``x' = x + (y >> i)``, ``y' = y - (x >> i)``, ``z' = z + A[i]``,
 - otherwise: ``x' = x - (y >> i)``, ``y' = y + (x >> i)``, ``z' = z - A[i]``,
@@ -495,7 +496,7 @@ Discriminators
 For a dump with sums ``IE, QE, IP, QP, IL, QL``:
 
 - PLL: with ``(a, b) = (IP, QP)``, negated both when ``IP < 0``, ``theta = z`` of ``vector(scale(a, b))``. It lies within a quarter turn.
-- FLL: ``cross = IPp QP - QPp IP`` and ``dot = IPp IP + QPp QP`` (signed, 38 bits), ``phi = z`` of ``vector(scale(dot, cross))``, a four-quadrant angle. After a start the first dump has ``IPp = QPp = 0``, so ``phi = 0``.
+- FLL: ``cross = IPp QP - QPp IP`` and ``dot = IPp IP + QPp QP`` (signed, 38 bits), with ``(a, b) = (dot, cross)``, negated both when ``dot < 0``, ``phi = z`` of ``vector(scale(a, b))``. Like the PLL's, this angle lies within a quarter turn and ignores a data bit change between the two dumps, so the FLL pulls in errors of up to 250 Hz. After a start the first dump has ``IPp = QPp = 0``, so ``phi = 0``.
 - DLL: ``(ie, qe, il, ql) = scale(IE, QE, IL, QL)``, with ``(ie, qe)`` negated both when ``ie < 0`` and ``(il, ql)`` likewise. ``EM`` and ``LM`` are the magnitudes ``x_N`` of ``vector(ie, qe)`` and ``vector(il, ql)``, and ``D = divide(EM - LM, EM + LM)``.
 
 Loop filters
@@ -507,19 +508,19 @@ The gains are those of the mode that the channel had before this dump (``PLL_PUL
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
 - ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
 
-``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset gains come from a second-order PLL of 15 Hz (pull-in) and 10 Hz (track) noise bandwidth with a damping of 0.707 (``K1 = 2 zeta omega_n x 262.4``, ``K2 = omega_n^2 x 0.001 x 262.4 x 256``), a first-order FLL of 10 Hz in pull-in and none in track (``KF = 4 B x 262.4``) and a first-order DLL of 2 Hz and 1 Hz (``KD = 4 B x 2^32 / 16.368e6``).
+``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset gains come from a second-order PLL of 15 Hz (pull-in) and 12.5 Hz (track) noise bandwidth with a damping of 0.707 (``K1 = 2 zeta omega_n x 262.4``, ``K2 = omega_n^2 x 0.001 x 262.4 x 256``), a first-order FLL of 10 Hz in pull-in and none in track (``KF = 4 B x 262.4``) and a first-order DLL of 2 Hz and 1 Hz (``KD = 4 B x 2^32 / 16.368e6``).
 
 Lock and loss
 ~~~~~~~~~~~~~
 
 ``NBD = IP^2 - QP^2`` and ``NBP = IP^2 + QP^2``. With ``s = LOCK_SHIFT``, ``LD' = LD + ((NBD - LD) >> s)`` and ``LP' = LP + ((NBP - LP) >> s)``, each 40-bit signed. The dump is in phase (``ok``) when ``256 LD' >= LOCK_THRESHOLD x LP'`` and out of lock (``bad``) when ``256 LD' < LOSS_THRESHOLD x LP'``. ``PHASE_LOCK`` is ``ok``.
 
-In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and returns to 0 otherwise, and the channel is lost when it reaches ``LOSS_TIME``. A register value of 0 for these times acts as 1.
+In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
 
-Bit synchronization runs on dumps that find the channel already in track and not yet synchronized. When ``IP`` and ``IPp`` differ in sign (a value is negative or not), the histogram bin ``m`` of the dump increases by one, saturating at 255. Then, with ``h`` the new value of bin ``m``: when ``m = best``, ``best_count = h``; otherwise when ``h > best_count``, ``second = best_count``, ``best = m`` and ``best_count = h``; otherwise when ``h > second``, ``second = h``. So ``best`` is the first bin to reach the highest count and ``second`` is the highest count of the other bins. When ``best_count - second >= BITSYNC_MARGIN`` after this update, the channel is synchronized with ``BIT_POSITION = best``: a data bit starts with every period ``p`` for which ``p mod 20 = best``.
+Bit synchronization runs on dumps that find the channel already in track and not yet synchronized, unless the start was made without data bits. SBAS signals (PRN 120 to 158) carry 500 symbols per second, which a 20 ms synchronizer cannot frame, so a hit of those PRNs starts its channel without data bits, and so does a software start with ``START_G2.NO_BITS`` set. Such a channel tracks and measures but never synchronizes, and it pushes no bit entries. When ``IP`` and ``IPp`` differ in sign (a value is negative or not), the histogram bin ``m`` of the dump increases by one, saturating at 255. Then, with ``h`` the new value of bin ``m``: when ``m = best``, ``best_count = h``; otherwise when ``h > best_count``, ``second = best_count``, ``best = m`` and ``best_count = h``; otherwise when ``h > second``, ``second = h``. So ``best`` is the first bin to reach the highest count and ``second`` is the highest count of the other bins. When ``best_count - second >= BITSYNC_MARGIN`` after this update, the channel is synchronized with ``BIT_POSITION = best``: a data bit starts with every period ``p`` for which ``p mod 20 = best``.
 
 Data bits
 ~~~~~~~~~
@@ -551,11 +552,11 @@ A hit taken by the block at count ``N`` (its acceptance) is checked in this orde
 #. ``PRN`` is not in the table below: ``BAD_PRN``.
 #. ``s_hit_start_count > N``: ``AHEAD``.
 #. ``N - s_hit_start_count > HIT_AGE``: ``TOO_OLD``.
-#. No channel is idle and unreserved: ``NO_CHANNEL``.
+#. No channel is idle and unreserved: ``NO_CHANNEL``. A channel is reserved from the cycle in which a hit or a software start picks it until it is no longer idle.
 
 A dropped hit sets its flag in ``FLAGS``, its counter in ``DROP_COUNTS`` and ``IRQ_STATUS.HIT_DROP``. Every hit is taken, dropped or not, so the acquisition engine's result port never stalls for long.
 
-A hit that passes reserves the lowest-numbered idle channel at ``N``. With ``S`` the start count, ``p`` the code phase and ``d`` the Doppler of the hit, the carrier step is ``C0 = (IF_STEP + 65,600 d) mod 2^32``. The hit's code epoch lies at sample ``S + p`` and recurs with the period ``16,368 x 2^32 - 11,155,759 d`` in units of 2^-32 sample (the code period at the Doppler ``250 d`` Hz, with 11,155,759 = 16,368 x 250 / 1,575.42e6 x 2^32 rounded). The epoch ``X`` (in 2^-32 sample) starts at ``(S + p) x 2^32`` and advances by one period at a time until ``X >= (N + START_MARGIN) x 2^32``. The start sample is ``T = ceil(X / 2^32)`` and the code fraction is ``F0 = ((T x 2^32 - X) x R0) >> 32``, the code advance from the epoch to that sample. The channel is started with ``T``, ``F0``, ``C0``, ``R0`` and the G2 initial state of the PRN, ``CH_SOURCE`` records the PRN and the hit's ``SEQ``, and the hit's ``s_hit_peak`` and ``s_hit_noise`` are not used. The stepping takes at most 1,100 cycles for any ``HIT_AGE``, during which the next hit waits with ``s_hit_ready`` low.
+A hit that passes reserves the lowest-numbered idle channel at ``N``. With ``S`` the start count, ``p`` the code phase and ``d`` the Doppler of the hit, the carrier step is ``C0 = (IF_STEP + 65,600 d) mod 2^32``. The hit's code epoch lies at sample ``S + p`` and recurs with the period ``16,368 x 2^32 - 11,155,759 d`` in units of 2^-32 sample (the code period at the Doppler ``250 d`` Hz, with 11,155,759 = 16,368 x 250 / 1,575.42e6 x 2^32 rounded). The epoch ``X`` (in 2^-32 sample) starts at ``(S + p) x 2^32`` and advances by one period at a time until ``X >= (N + START_MARGIN) x 2^32``. The start sample is ``T = ceil(X / 2^32)`` and the code fraction is ``F0 = ((T x 2^32 - X) x R0) >> 32``, the code advance from the epoch to that sample. The channel is started with ``T``, ``F0``, ``C0``, ``R0`` and the G2 initial state of the PRN, ``CH_SOURCE`` records the PRN and the hit's ``SEQ``, a PRN from 120 to 158 starts without data bits (see Bit synchronization), and the hit's ``s_hit_peak`` and ``s_hit_noise`` are not used. The stepping takes at most 1,100 cycles for any ``HIT_AGE``, during which the next hit waits with ``s_hit_ready`` low.
 
 The G2 initial state of a PRN is the state of the G2 register after ``(1,023 - delay) mod 1,023`` shifts from all ones, read with stage 1 as bit 9, where the delays are
 
@@ -574,7 +575,7 @@ The G2 initial state of a PRN is the state of the G2 register after ``(1,023 - d
 Software starts and stops
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``CH_CMD`` write with ``START`` at count ``N`` starts channel ``CHANNEL`` with ``T = START_SAMPLE``, ``F0 = START_CODE``, ``C0 = START_CARRIER``, ``R0 = 2^28 + aid(C0 - IF_STEP)`` and ``START_G2``. It is refused, with nothing started, when the channel is not idle or is reserved by a hit (``FLAGS.START_BUSY``), or when ``T < N + START_MARGIN`` (``FLAGS.START_LATE``), and a refusal sets ``IRQ_STATUS.START_ERROR``. A write with ``STOP`` at count ``N`` stops a starting, armed or tracking channel: it processes no sample from count ``N`` on, ``CH_END`` takes ``N``, every dump not yet committed is discarded, and the channel is stopping until count ``N + UPDATE_LAG``, when it becomes idle. A stop of an idle or stopping channel has no effect. A write with both bits set acts as a stop alone.
+A ``CH_CMD`` write with ``START`` at count ``N`` starts channel ``CHANNEL`` with ``T = START_SAMPLE``, ``F0 = START_CODE``, ``C0 = START_CARRIER``, ``R0 = 2^28 + aid(C0 - IF_STEP)`` and ``START_G2``. It is refused, with nothing started, when the channel is not idle or is reserved (``FLAGS.START_BUSY``), or when ``T < N + START_MARGIN`` (``FLAGS.START_LATE``), and a refusal sets ``IRQ_STATUS.START_ERROR``. A write with ``STOP`` at count ``N`` stops a starting, armed or tracking channel: it processes no sample from count ``N`` on, ``CH_END`` takes ``N``, every dump not yet committed is discarded, and the channel is stopping until count ``N + UPDATE_LAG``, when it becomes idle. A stop of an idle or stopping channel has no effect. A write with both bits set acts as a stop alone.
 
 Bit FIFO
 --------
@@ -603,7 +604,7 @@ A measurement tick happens at the counts ``M_PERIOD``, ``2 M_PERIOD`` and so on 
 - ``MEAS_STATUS`` from ``CH_STATUS``,
 - ``MEAS_CHIP`` and ``MEAS_CODE_FRAC`` from ``k`` and ``F``,
 - ``MEAS_EPOCHS``, the number of epochs at counts below ``n`` since the start,
-- ``MEAS_BITS``, 0 before bit sync is committed, and after it the millisecond in the bit ``(MEAS_EPOCHS - BIT_POSITION) mod 20`` in [4:0] and in [31:8] the number of periods ``p`` with ``p mod 20 = BIT_POSITION`` from the period after the synchronizing dump up to period ``MEAS_EPOCHS`` (modulo 2^24),
+- ``MEAS_BITS``, 0 before bit sync is committed, and after it, with ``p`` the period that holds sample ``n`` (the unbounded ``MEAS_EPOCHS``), the millisecond in the bit ``(p - BIT_POSITION) mod 20`` in [4:0] and in [31:8] the number of periods ``p'`` with ``p' mod 20 = BIT_POSITION`` from the period after the synchronizing dump up to ``p`` (modulo 2^24),
 - ``MEAS_CYCLES`` and ``MEAS_PHASE`` from ``Y`` and ``P``,
 - ``MEAS_CARRIER`` from ``C``.
 
@@ -664,8 +665,12 @@ Same-cycle outcomes
      - Pushed in channel order, and the highest channels are dropped first when the FIFO fills
    * - A W1C write and a new event on one bit
      - The bit stays set
-   * - A write of a loop register while dumps are in flight
-     - Dumps processed after the write use the new value (which depends on the engine's order, so tests write them only while no channel runs)
+   * - A write of a loop register while a channel is busy
+     - Refused with ``PSLVERR``
+   * - A write that clears ``DROP_COUNTS`` or ``FIFO_DROPS`` in the cycle of a drop
+     - The counter reads 1 afterwards
+   * - A software start judged in the cycle before a hit is taken
+     - The judged channel counts as reserved until it is no longer idle, so the hit takes another channel
 
 Faults of the design
 --------------------
@@ -698,7 +703,7 @@ These are the block's own specification figures. Statistics are measured on the 
    * - C/N0, 30 to 45 dB-Hz
      - Within 1 dB of the truth, averaged over 1 s
    * - Loss
-     - Reported within 200 ms after the signal is removed, and no loss in 10 s at 35 dB-Hz
+     - Reported within 200 ms after the signal is removed from tracking at 35 and at 45 dB-Hz, and no loss in 10 s at 35 dB-Hz
    * - Power
      - No enabled clock on an idle channel, the engine's enable high for no more than 105% of its busy cycles, the state RAM asleep with no channel running
    * - Timing

@@ -101,7 +101,7 @@ The measurement bank latches, in the cycle of a tick's count, every channel's ``
 Handoff
 -------
 
-The handoff takes a waiting hit when it is idle. In the ``hit_take`` cycle of count ``N`` it looks up the PRN, checks the start count against ``N`` and ``HIT_AGE``, and reserves the lowest channel that is idle and not reserved, or drops the hit. A kept hit then steps its epoch one code period per cycle, computes the code fraction with one 32 by 32 multiply, and issues the start. The reservation ends with the start. A software start (``sw_start`` at count ``N + 1``) is judged in its own cycle and issued in the next, and it is served first when it meets a hit reservation.
+The handoff takes a waiting hit when it is idle. In the ``hit_take`` cycle of count ``N`` it looks up the PRN, checks the start count against ``N`` and ``HIT_AGE``, and reserves the lowest channel that is idle and not reserved, or drops the hit. A kept hit then steps its epoch one code period per cycle, computes the code fraction with one 32 by 32 multiply, and issues the start. The reservation ends with the start. A software start (``sw_start`` at count ``N + 1``) is judged in its own cycle and issued in the next, and it is served first when it meets a hit reservation. A channel stays reserved from the cycle in which a hit or software start picks it until ``ch_idle`` falls. The loop registers are refused while any channel is busy, which the registers unit decides from ``STATUS.BUSY``.
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +113,7 @@ The handoff takes a waiting hit when it is idle. In the ``hit_take`` cycle of co
    * - ``start_valid``
      - One-hot one-cycle pulse that starts a channel
    * - ``start_data``
-     - Fields ``START_*_LSB`` of the include file: G2 state, start sample ``T``, code fraction ``F0``, carrier step ``C0``, code step ``R0``, Doppler step ``C0 - IF_STEP``, PRN, sequence number and the software flag, stable in the ``start_valid`` cycle
+     - Fields ``START_*_LSB`` of the include file: G2 state, start sample ``T``, code fraction ``F0``, carrier step ``C0``, code step ``R0``, Doppler step ``C0 - IF_STEP``, PRN, sequence number, the software flag and the no-data-bits flag, stable in the ``start_valid`` cycle
 
 Channel
 -------
@@ -131,8 +131,8 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
      - Request level and kind, held until ``take`` (dump) or ``done`` (start, stop)
    * - ``dump``
      - Fields ``DUMP_*_LSB``: the six sums, the generation and ``m``, stable while a dump is requested
-   * - ``seed_doppler``
-     - ``C0 - IF_STEP`` of the start, stable while a start is requested
+   * - ``seed_doppler``, ``seed_no_bits``
+     - ``C0 - IF_STEP`` of the start and its no-data-bits flag, stable while a start is requested
    * - ``take``, ``done``
      - One-cycle pulses from the engine
    * - ``res_valid``, ``res_data``

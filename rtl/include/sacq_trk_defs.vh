@@ -77,7 +77,8 @@ localparam integer START_DOPPLER_LSB = START_CODE_LSB + STEP_W;
 localparam integer START_PRN_LSB = START_DOPPLER_LSB + STEP_W;
 localparam integer START_SEQ_LSB = START_PRN_LSB + 8;
 localparam integer START_SOFTWARE_BIT = START_SEQ_LSB + 8;
-localparam integer START_W = START_SOFTWARE_BIT + 1;
+localparam integer START_NO_BITS_BIT = START_SOFTWARE_BIT + 1;
+localparam integer START_W = START_NO_BITS_BIT + 1;
 
 // channel status word, laid out as CH_STATUS
 localparam integer STATUS_STATE_LSB = 0;
@@ -92,6 +93,7 @@ localparam integer STATUS_GEN_LSB = 24;
 // channel source word, laid out as CH_SOURCE
 localparam integer SOURCE_G2_LSB = 0;
 localparam integer SOURCE_SOFTWARE_BIT = 10;
+localparam integer SOURCE_NO_BITS_BIT = 11;
 localparam integer SOURCE_SEQ_LSB = 16;
 localparam integer SOURCE_PRN_LSB = 24;
 
@@ -236,15 +238,18 @@ localparam integer CMD_START_BIT = 8;
 localparam integer CMD_STOP_BIT = 9;
 localparam integer FORCE_ENGINE_BIT = 12;
 localparam integer FORCE_RAM_BIT = 13;
+localparam integer START_G2_NO_BITS_BIT = 16;
+localparam integer SBAS_PRN_FIRST = 120;
+localparam integer SBAS_PRN_LAST = 158;
 
 // register reset values
 localparam [31:0] TRK_IF_STEP_RESET = 32'h4000_0000;
 localparam [31:0] PLL_PULL_IN_RESET = 32'hD22E_2904;
-localparam [31:0] PLL_TRACK_RESET = 32'h5D6A_1B58;
+localparam [31:0] PLL_TRACK_RESET = 32'h91F4_222E;
 localparam [31:0] FLL_GAIN_RESET = 32'h0000_2900;
 localparam [31:0] DLL_GAIN_RESET = 32'h041A_0833;
-localparam [31:0] LOCK_CFG_RESET = 32'h0005_3373;
-localparam [31:0] LOCK_TIME_RESET = 32'h0064_0032;
+localparam [31:0] LOCK_CFG_RESET = 32'h0004_3373;
+localparam [31:0] LOCK_TIME_RESET = 32'h003C_0032;
 localparam [31:0] PULL_IN_CFG_RESET = 32'h0008_05DC;
 localparam [31:0] CN0_CFG_RESET = 32'h0000_0007;
 localparam [31:0] HIT_AGE_RESET = 32'd8184000;

@@ -289,6 +289,7 @@ module sacq_trk (
   wire [  CH*REQ_KIND_W-1:0] ch_req_kind;
   wire [     CH*DUMP_W-1:0] ch_dump;
   wire [     CH*STEP_W-1:0] ch_seed_doppler;
+  wire [            CH-1:0] ch_seed_no_bits;
   wire [            CH-1:0] loop_take;
   wire [            CH-1:0] loop_done;
   wire [            CH-1:0] res_valid;
@@ -312,6 +313,7 @@ module sacq_trk (
           .req_kind     (ch_req_kind[channel*REQ_KIND_W+:REQ_KIND_W]),
           .dump         (ch_dump[channel*DUMP_W+:DUMP_W]),
           .seed_doppler (ch_seed_doppler[channel*STEP_W+:STEP_W]),
+          .seed_no_bits (ch_seed_no_bits[channel]),
           .take         (loop_take[channel]),
           .done         (loop_done[channel]),
           .res_valid    (res_valid[channel]),
@@ -342,6 +344,7 @@ module sacq_trk (
       .ch_req_kind    (ch_req_kind),
       .ch_dump        (ch_dump),
       .ch_seed_doppler(ch_seed_doppler),
+      .ch_seed_no_bits(ch_seed_no_bits),
       .take           (loop_take),
       .done           (loop_done),
       .res_valid      (res_valid),
