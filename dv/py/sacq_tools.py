@@ -13,14 +13,17 @@ CXX = os.environ.get("CXX", "g++")
 FLAGS = ["-O2", "-std=c++17", "-Wall", "-Wextra", "-I" + str(ROOT / "dv" / "harness"), "-I" + str(ROOT / "dv" / "model")]
 
 HARNESS = ["dv/harness/sacq_signal.cpp"]
+TRACK = ["dv/harness/sacq_track_signal.cpp"] + HARNESS
 MODEL = ["dv/model/sacq_model.cpp"]
-HEADERS = ["dv/harness/sacq_signal.h", "dv/model/sacq_model.h", "dv/py/sacq_tools.py"]
+HEADERS = ["dv/harness/sacq_signal.h", "dv/harness/sacq_track_signal.h", "dv/model/sacq_model.h", "dv/py/sacq_tools.py"]
 
 PROGRAMS = {
     "sacq_siggen": ["dv/harness/sacq_siggen.cpp"] + HARNESS,
     "sacq_model": ["dv/model/sacq_model_main.cpp"] + MODEL + HARNESS,
     "test_signal": ["dv/harness/test_signal.cpp"] + HARNESS,
     "test_model": ["dv/model/test_model.cpp", "dv/model/sacq_model_dpi.cpp"] + MODEL + HARNESS,
+    "track_siggen": ["dv/harness/sacq_track_siggen.cpp"] + TRACK,
+    "test_track_signal": ["dv/harness/test_track_signal.cpp"] + TRACK,
 }
 
 
