@@ -42,9 +42,12 @@ class TrackSignal {
  public:
   TrackSignal(const TrackConfig& config, std::vector<TrackSatellite> satellites, uint64_t seed);
 
+  // any first is allowed, but a call that does not continue the previous one
+  // redraws the noise of its block up to first
   void generate(uint64_t first, size_t count, uint8_t* out);
   void synthesize(uint64_t first, size_t count, double* out);
 
+  // truth at sample n, code and carrier phase continuous, the carrier without the IF
   double code_phase(int satellite, uint64_t n) const;
   double doppler(int satellite, uint64_t n) const;
   double carrier_phase(int satellite, uint64_t n) const;
@@ -54,6 +57,7 @@ class TrackSignal {
   const std::vector<TrackSatellite>& satellites() const { return satellites_; }
 
   double amplitude(int satellite) const;
+  // code epoch of sample n, -1 before epoch 0
   long epoch(int satellite, uint64_t n) const;
   int bit_value(int satellite, long index) const;
   const TrackConfig& config() const { return config_; }
