@@ -14,12 +14,9 @@ int passed = 0;
 int failed = 0;
 
 void check(bool condition, const char* name) {
-  if (condition) {
-    ++passed;
-  } else {
-    ++failed;
-    std::printf("FAIL %s\n", name);
-  }
+  std::printf("%-4s %s\n", condition ? "ok" : "FAIL", name);
+  if (condition) ++passed;
+  else ++failed;
 }
 
 // prints the measured value against its limit, then checks it
@@ -570,7 +567,8 @@ void test_blocks() {
   size_t calls = 0;
   for (size_t first = 0; first < total;) {
     lcg = lcg * 1664525u + 1013904223u;
-    const size_t size = std::min<size_t>(total - first, 1 + (lcg >> 8) % 40000);
+    const size_t limit = (lcg >> 31) ? 40 : 30000;
+    const size_t size = std::min<size_t>(total - first, 1 + (lcg >> 8) % limit);
     pieces.generate(first, size, joined.data() + first);
     first += size;
     ++calls;
