@@ -66,8 +66,8 @@ std::vector<uint8_t> lfsr_sequence(bool g2) {
 }
 
 // ziggurat of 256 layers for the unit normal (Marsaglia and Tsang, "The
-// Ziggurat Method for Generating Random Variables"), about four times faster
-// than the Box-Muller draw of Random::gaussian
+// Ziggurat Method for Generating Random Variables") on Random::next, used
+// because the Box-Muller draw of Random::gaussian costs about twice as much
 constexpr int kLayers = 256;
 constexpr double kTail = 3.6541528853610088;
 constexpr double kLayerArea = 0.00492867323399;
