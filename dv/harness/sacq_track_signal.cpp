@@ -32,12 +32,7 @@ constexpr int kSbasDelays[39] = {145, 175, 52,  21,  237, 235, 886, 657, 634, 76
                                  853, 484, 289, 811, 202, 1021, 463, 568, 904};
 constexpr int kQzssDelays[10] = {339, 208, 711, 189, 263, 537, 663, 942, 173, 900};
 
-uint64_t mix(uint64_t x) {
-  x += 0x9e3779b97f4a7c15ULL;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
+uint64_t mix(uint64_t x) { return NoiseStream(x).next(); }
 
 uint64_t stream_seed(uint64_t seed, uint64_t stream, uint64_t index) {
   return mix(mix(mix(seed) ^ stream) + index);
@@ -66,8 +61,7 @@ std::vector<uint8_t> lfsr_sequence(bool g2) {
 }
 
 // ziggurat of 256 layers for the unit normal (Marsaglia and Tsang, "The
-// Ziggurat Method for Generating Random Variables") on Random::next, used
-// because the Box-Muller draw of Random::gaussian costs about twice as much
+// Ziggurat Method for Generating Random Variables")
 constexpr int kLayers = 256;
 constexpr double kTail = 3.6541528853610088;
 constexpr double kLayerArea = 0.00492867323399;
@@ -86,36 +80,28 @@ struct Ziggurat {
   }
 };
 
-const Ziggurat& ziggurat() {
-  static const Ziggurat table;
-  return table;
-}
+}  // namespace
 
-double unit(uint64_t bits) { return static_cast<double>(bits >> 11) * 0x1.0p-53; }
-
-double normal(Random& random, const Ziggurat& z) {
+double NoiseStream::normal() {
+  static const Ziggurat z;
   for (;;) {
-    const uint64_t bits = random.next();
+    const uint64_t bits = next();
     const int layer = static_cast<int>(bits & 0xff);
     const double sign = (bits & 0x100) ? -1.0 : 1.0;
-    const double x = unit(bits) * z.edge[layer];
+    const double x = static_cast<double>(bits >> 11) * 0x1.0p-53 * z.edge[layer];
     if (x < z.edge[layer + 1]) return sign * x;
     if (layer == 0) {
       double excess, depth;
       do {
-        excess = -std::log(1.0 - random.uniform()) / kTail;
-        depth = -std::log(1.0 - random.uniform());
+        excess = -std::log(1.0 - uniform()) / kTail;
+        depth = -std::log(1.0 - uniform());
       } while (2.0 * depth < excess * excess);
       return sign * (kTail + excess);
     }
-    const double y = z.height[layer] + random.uniform() * (z.height[layer + 1] - z.height[layer]);
+    const double y = z.height[layer] + uniform() * (z.height[layer + 1] - z.height[layer]);
     if (y < std::exp(-0.5 * x * x)) return sign * x;
   }
 }
-
-}  // namespace
-
-double standard_normal(Random& random) { return normal(random, ziggurat()); }
 
 int g2_delay(int prn) {
   if (prn >= 1 && prn <= 32) return kGpsDelays[prn - 1];
@@ -149,7 +135,7 @@ uint16_t g2_initial_state(int prn) {
 }
 
 TrackSignal::TrackSignal(const TrackConfig& config, std::vector<TrackSatellite> satellites, uint64_t seed)
-    : config_(config), satellites_(std::move(satellites)), seed_(seed), noise_(0) {
+    : config_(config), satellites_(std::move(satellites)), seed_(seed) {
   const double noise_density = 2.0 * config_.sigma * config_.sigma / kSampleRate;
   for (const TrackSatellite& s : satellites_) {
     if (!(s.code_phase >= 0.0 && s.code_phase < kCodeLength))
@@ -302,17 +288,16 @@ void TrackSignal::add_satellite(int satellite, uint64_t first, size_t count, dou
 }
 
 void TrackSignal::add_noise(uint64_t first, size_t count, double* out) {
-  const Ziggurat& table = ziggurat();
   const uint64_t end = first + count;
   uint64_t n = first;
   while (n < end) {
     const uint64_t block = n / kTrackNoiseBlock;
     if (n != noise_next_ || n % kTrackNoiseBlock == 0) {
-      noise_ = Random(stream_seed(seed_, kNoiseStream, block));
-      for (uint64_t k = block * kTrackNoiseBlock; k < n; ++k) normal(noise_, table);
+      noise_ = NoiseStream(stream_seed(seed_, kNoiseStream, block));
+      for (uint64_t k = block * kTrackNoiseBlock; k < n; ++k) noise_.normal();
     }
     const uint64_t stop = std::min(end, (block + 1) * kTrackNoiseBlock);
-    for (; n < stop; ++n) out[n - first] += config_.sigma * normal(noise_, table);
+    for (; n < stop; ++n) out[n - first] += config_.sigma * noise_.normal();
     noise_next_ = n;
   }
 }

@@ -34,6 +34,24 @@ struct TrackConfig {
   bool noise = true;
 };
 
+// splitmix64 counter stream for the noise, used instead of Random because
+// its mt19937_64 draw costs about three times as much
+class NoiseStream {
+ public:
+  explicit NoiseStream(uint64_t seed = 0) : state_(seed) {}
+  uint64_t next() {
+    uint64_t x = (state_ += 0x9e3779b97f4a7c15ULL);
+    x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
+    x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
+    return x ^ (x >> 31);
+  }
+  double uniform() { return static_cast<double>(next() >> 11) * 0x1.0p-53; }
+  double normal();
+
+ private:
+  uint64_t state_;
+};
+
 // noise is drawn in blocks of kTrackNoiseBlock samples, each from its own
 // generator seeded by (seed, block), so any block can be started on its own
 constexpr uint64_t kTrackNoiseBlock = kSamplesPerMs;
@@ -81,13 +99,12 @@ class TrackSignal {
   uint64_t seed_;
   std::vector<double> cosine_;
 
-  Random noise_;
+  NoiseStream noise_;
   uint64_t noise_next_ = UINT64_MAX;
   std::vector<double> buffer_;
 };
 
 std::vector<uint8_t> code_chips(int prn);
-double standard_normal(Random& random);
 
 // stage 1 is bit 9, so this is the bit reverse of the octal initial G2
 // setting in the GPS interface specification tables

@@ -145,25 +145,25 @@ void test_codes() {
 }
 
 void test_normal() {
-  sacq::Random random(2024);
+  sacq::NoiseStream random(2024);
   const long count = 1 << 23;
-  const double limits[5] = {0.5, 1.0, 2.0, 3.0, 4.0};
-  long beyond[5] = {0, 0, 0, 0, 0};
+  const double limits[7] = {0.05, 0.25, 0.5, 1.0, 2.0, 3.0, 4.0};
+  long beyond[7] = {0, 0, 0, 0, 0, 0, 0};
   double sum = 0.0, square = 0.0, fourth = 0.0;
   for (long i = 0; i < count; ++i) {
-    const double x = sacq::standard_normal(random);
+    const double x = random.normal();
     sum += x;
     square += x * x;
     fourth += x * x * x * x;
-    for (int k = 0; k < 5; ++k) beyond[k] += std::fabs(x) >= limits[k];
+    for (int k = 0; k < 7; ++k) beyond[k] += std::fabs(x) >= limits[k];
   }
   check_within("normal mean", sum / count, 0.0, 5.0 / std::sqrt(count));
   check_within("normal variance", square / count, 1.0, 5.0 * std::sqrt(2.0 / count));
   check_within("normal fourth moment", fourth / count, 3.0, 5.0 * std::sqrt(96.0 / count));
-  for (int k = 0; k < 5; ++k) {
+  for (int k = 0; k < 7; ++k) {
     const double p = std::erfc(limits[k] / std::sqrt(2.0));
     char name[64];
-    std::snprintf(name, sizeof(name), "normal P(|x| >= %.1f)", limits[k]);
+    std::snprintf(name, sizeof(name), "normal P(|x| >= %.2f)", limits[k]);
     check_within(name, static_cast<double>(beyond[k]) / count, p, 5.0 * std::sqrt(p * (1.0 - p) / count));
   }
 }
