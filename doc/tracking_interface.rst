@@ -201,7 +201,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``ID``
      - RO
      - 0x5400_0C01
-     - [7:0] version 1, [15:8] ``CHANNELS``, [31:24] 0x54
+     - [7:0] ``VERSION`` (1), [15:8] ``CHANNELS``, [31:24] ``TAG`` (0x54)
    * - 0x004
      - ``CTRL``
      - WO
@@ -241,12 +241,12 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``FLL_GAIN``
      - RW
      - 0x0000_2900
-     - [15:0] ``KF`` in pull-in, [31:16] ``KF`` in track
+     - [15:0] ``PULL_IN`` (``KF`` in pull-in), [31:16] ``TRACK`` (``KF`` in track)
    * - 0x024
      - ``DLL_GAIN``
      - RW
      - 0x041A_0833
-     - [15:0] ``KD`` in pull-in, [31:16] ``KD`` in track
+     - [15:0] ``PULL_IN`` (``KD`` in pull-in), [31:16] ``TRACK`` (``KD`` in track)
    * - 0x028
      - ``LOCK_CFG``
      - RW
@@ -271,7 +271,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``HIT_AGE``
      - RW
      - 8,184,000
-     - [23:0] oldest hit taken, in samples (0.5 s)
+     - [23:0] ``AGE``, the oldest hit taken, in samples (0.5 s)
    * - 0x03C
      - ``MEAS_PERIOD``
      - RW
@@ -296,12 +296,12 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``FIFO_DROPS``
      - RO, write clears
      - 0
-     - [7:0] bit entries dropped on a full bit FIFO, saturating at 255
+     - [7:0] ``COUNT`` of bit entries dropped on a full bit FIFO, saturating at 255
    * - 0x050
      - ``START_G2``
      - RW
      - 0
-     - [9:0] G2 initial state of a software start, [16] ``NO_BITS`` (start without data bits)
+     - [9:0] ``G2`` initial state of a software start, [16] ``NO_BITS`` (start without data bits)
    * - 0x054
      - ``START_SAMPLE_LO``
      - RW
@@ -331,7 +331,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``POWER_FORCE``
      - RW
      - 0
-     - [11:0] force each channel's clock on, [12] force the engine's clock on, [13] keep the state RAM awake
+     - [11:0] ``CHANNELS`` forces each channel's clock on, [12] ``ENGINE`` forces the engine's clock on, [13] ``RAM`` keeps the state RAM awake
    * - 0x070
      - ``BIT_DATA``
      - RO
@@ -391,7 +391,7 @@ Channel ``c`` (0 to 11) has sixteen read-only registers at 0x100 + 0x40 c + offs
      - [1:0] ``STATE`` (0 idle, 1 starting or armed, 2 pull-in, 3 track), [2] ``STOPPING``, [3] ``PHASE_LOCK``, [4] ``BIT_SYNC``, [5] ``OVERRUN``, [12:8] ``BIT_POSITION``, [23:16] ``CN0``, [27:24] ``GENERATION``
    * - 0x04
      - ``CH_SOURCE``
-     - [9:0] G2 initial state, [10] ``SOFTWARE`` (started by ``CH_CMD``), [11] ``NO_BITS``, [23:16] ``SEQ`` of the hit, [31:24] ``PRN`` of the hit (both 0 for a software start)
+     - [9:0] ``G2`` initial state, [10] ``SOFTWARE`` (started by ``CH_CMD``), [11] ``NO_BITS``, [23:16] ``SEQ`` of the hit, [31:24] ``PRN`` of the hit (both 0 for a software start)
    * - 0x08
      - ``CH_START_LO``
      - Start sample of the last start, bits [31:0]
@@ -415,7 +415,7 @@ Channel ``c`` (0 to 11) has sixteen read-only registers at 0x100 + 0x40 c + offs
      - ``CH_STATUS`` bits [4:0], [12:8] and [23:16] at the tick
    * - 0x24
      - ``MEAS_CHIP``
-     - [9:0] prompt chip at the tick
+     - [9:0] ``CHIP``, the prompt chip at the tick
    * - 0x28
      - ``MEAS_CODE_FRAC``
      - Prompt code fraction at the tick, 2^-32 chip
@@ -424,7 +424,7 @@ Channel ``c`` (0 to 11) has sixteen read-only registers at 0x100 + 0x40 c + offs
      - Code epochs since the start sample
    * - 0x30
      - ``MEAS_BITS``
-     - [4:0] millisecond in the bit, [31:8] bits started since bit sync
+     - [4:0] ``MS``, the millisecond in the bit, [31:8] ``COUNT`` of bits started since bit sync
    * - 0x34
      - ``MEAS_CYCLES``
      - Whole carrier cycles since the start sample, modulo 2^32
@@ -502,7 +502,7 @@ For a dump with sums ``IE, QE, IP, QP, IL, QL``:
 Loop filters
 ~~~~~~~~~~~~
 
-The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, the pull-in half of ``FLL_GAIN`` and ``DLL_GAIN`` in pull-in, the track ones in track), all unsigned 16-bit.
+The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit.
 
 - ``W' = W + K2 theta + ((KF phi) << 8)``, 56-bit signed.
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
