@@ -7,9 +7,12 @@ MAKEFLAGS += --no-builtin-rules --no-print-directory
 
 # design
 BUILDS := sacq_small sacq_large
+TRK_BUILDS := sacq_trk
 INCLUDE_DIR := rtl/include
 MODEL_LIST := rtl/models/models.f
 CHECKER_LIST := rtl/checkers.f
+TRK_CHECKER_LIST := rtl/trk_checkers.f
+checkers_of = $(if $(filter $(TRK_BUILDS),$(1)),$(TRK_CHECKER_LIST),$(CHECKER_LIST))
 WAIVERS := rtl/lint_waivers.vlt
 SDC := syn/constraints.sdc
 
@@ -53,13 +56,13 @@ lint-verilator-%: FORCE
 	@echo "lint: verilator $*"
 	$(VERILATOR_LINT) --top-module $* $(WAIVERS) -f $(MODEL_LIST) -f rtl/$*.f
 	@echo "lint: verilator $* with checkers"
-	$(VERILATOR_LINT) --top-module $* $(WAIVERS) -f $(MODEL_LIST) -f rtl/$*.f -f $(CHECKER_LIST)
+	$(VERILATOR_LINT) --top-module $* $(WAIVERS) -f $(MODEL_LIST) -f rtl/$*.f -f $(call checkers_of,$*)
 
 lint-slang-%: FORCE
 	@echo "lint: slang $*"
 	$(SLANG_LINT) --std 1364-2005 --top $* -f $(MODEL_LIST) -f rtl/$*.f
 	@echo "lint: slang $* with checkers"
-	$(SLANG_LINT) --top $* -f $(MODEL_LIST) -f rtl/$*.f -f $(CHECKER_LIST)
+	$(SLANG_LINT) --top $* -f $(MODEL_LIST) -f rtl/$*.f -f $(call checkers_of,$*)
 
 # tests, with the Verilator testbenches built for coverage so that make coverage needs no second run
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
