@@ -244,6 +244,7 @@ module tb_system;
   function automatic void fail(string text);
     errors++;
     if (errors <= 50) $display("tb_system: error: %s", text);
+    $fflush();
   endfunction
 
   function automatic void check(bit ok, string text);
@@ -756,6 +757,8 @@ module tb_system;
           locked[s] = 1'b1;
           lock_low[s] = low;
           lock_high[s] = now_count();
+          $display("tb_system: channel %0d in track between counts %0d and %0d", channel_of[s],
+                   lock_low[s], lock_high[s]);
         end
         if (data[4] && !synced[s]) begin
           longint epoch;
@@ -784,6 +787,9 @@ module tb_system;
           epoch++;
           while (floor_mod(epoch - bit_offset[s], 20) != 0) epoch++;
           first_bit[s] = sys_bit_index(s, sys_epoch_sample(s, epoch));
+          $display("tb_system: channel %0d in bit sync between counts %0d and %0d, position %0d, first bit %0d",
+                   channel_of[s], sync_low[s], sync_high[s], bit_position[s], first_bit[s]);
+          $fflush();
         end
       end
     end
@@ -911,6 +917,7 @@ module tb_system;
     bus_off();
     $display("tb_system: acquisition done at count %0d after %0d cycles, tracking on the bus clock alone",
              now_count(), acq_cycles);
+    $fflush();
 
     deadline_count = snapshot_start + TRACK_LIMIT;
     while (!enough_bits()) begin
