@@ -22,22 +22,22 @@ module sacq_trk_bit_fifo (
   localparam integer DEPTH_VALUE = BIT_FIFO_DEPTH;
   localparam [BIT_FIFO_LEVEL_W-1:0] FULL_LEVEL = DEPTH_VALUE[BIT_FIFO_LEVEL_W-1:0];
 
-  reg  [           PTR_W-1:0] wr_ptr_reg;
-  reg  [           PTR_W-1:0] rd_ptr_reg;
-  reg  [BIT_FIFO_LEVEL_W-1:0] level_reg;
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [BIT_FIFO_LEVEL_W-1:0] level_reg;
   wire [BIT_FIFO_DEPTH*STORED_W-1:0] entries;
 
   // pop first, so a full fifo still takes one entry in the cycle of a pop
-  wire                        popped = pop && (level_reg != {BIT_FIFO_LEVEL_W{1'b0}});
+  wire popped = pop && (level_reg != {BIT_FIFO_LEVEL_W{1'b0}});
   wire [BIT_FIFO_LEVEL_W-1:0] space = FULL_LEVEL - level_reg + {{(BIT_FIFO_LEVEL_W - 1) {1'b0}}, popped};
 
   // Each channel's entry goes to the slot after those of the lower channels
   // of the same cycle, and is kept while that rank is below the free space.
-  reg  [      CH*RANK_W-1:0] rank;
-  reg  [              CH-1:0] accepted;
-  reg  [          RANK_W-1:0] offered_count;
-  reg  [          RANK_W-1:0] accepted_count;
-  integer                     channel;
+  reg [CH*RANK_W-1:0] rank;
+  reg [CH-1:0] accepted;
+  reg [RANK_W-1:0] offered_count;
+  reg [RANK_W-1:0] accepted_count;
+  integer channel;
 
   always @(*) begin
     offered_count  = {RANK_W{1'b0}};
@@ -72,19 +72,22 @@ module sacq_trk_bit_fifo (
     for (slot = 0; slot < BIT_FIFO_DEPTH; slot = slot + 1) begin : g_slot
       localparam [PTR_W-1:0] SLOT_INDEX = slot;
 
-      reg                write;
-      reg [STORED_W-1:0] data;
-      reg [STORED_W-1:0] entry_reg;
-      integer            source;
+      reg                    write;
+      reg     [STORED_W-1:0] data;
+      reg     [STORED_W-1:0] entry_reg;
+      integer                source;
 
       always @(*) begin
         write = 1'b0;
         data  = {STORED_W{1'b0}};
         for (source = 0; source < CH; source = source + 1) begin
-          if (accepted[source] &&
-              (wr_ptr_reg + rank[source*RANK_W+:RANK_W] == SLOT_INDEX)) begin
+          if (accepted[source] && (wr_ptr_reg + rank[source*RANK_W+:RANK_W] == SLOT_INDEX)) begin
             write = 1'b1;
-            data  = {push_index[source*BIT_INDEX_W+:BIT_INDEX_W], push_bit[source], source[TRK_CHANNEL_W-1:0]};
+            data = {
+              push_index[source*BIT_INDEX_W+:BIT_INDEX_W],
+              push_bit[source],
+              source[TRK_CHANNEL_W-1:0]
+            };
           end
         end
       end

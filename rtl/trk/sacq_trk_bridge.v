@@ -92,24 +92,24 @@ module sacq_trk_bridge (
   assign bus_hold = !(rst_n && fe_reset_bus_n) || fe_hold_seen;
 
   // bus half, apb
-  reg  [            1:0] apb_state_reg;
-  reg  [      LANES-1:0] req_reg;
-  reg                    bus_lane_reg;
-  reg                    write_hold_reg;
-  reg  [ TRK_ADDR_W-1:0] addr_hold_reg;
-  reg  [ TRK_DATA_W-1:0] wdata_hold_reg;
-  reg                    strb_ok_hold_reg;
-  reg  [ TRK_DATA_W-1:0] prdata_reg;
-  reg                    pslverr_reg;
-  wire [      LANES-1:0] ack_seen;
+  reg  [           1:0] apb_state_reg;
+  reg  [     LANES-1:0] req_reg;
+  reg                   bus_lane_reg;
+  reg                   write_hold_reg;
+  reg  [TRK_ADDR_W-1:0] addr_hold_reg;
+  reg  [TRK_DATA_W-1:0] wdata_hold_reg;
+  reg                   strb_ok_hold_reg;
+  reg  [TRK_DATA_W-1:0] prdata_reg;
+  reg                   pslverr_reg;
+  wire [     LANES-1:0] ack_seen;
 
   // front-end half, apb
-  reg  [      LANES-1:0] ack_reg;
-  reg                    fe_lane_reg;
-  reg                    pending_reg;
-  reg  [ TRK_DATA_W-1:0] rdata_hold_reg;
-  reg                    slverr_hold_reg;
-  wire [      LANES-1:0] req_seen;
+  reg  [     LANES-1:0] ack_reg;
+  reg                   fe_lane_reg;
+  reg                   pending_reg;
+  reg  [TRK_DATA_W-1:0] rdata_hold_reg;
+  reg                   slverr_hold_reg;
+  wire [     LANES-1:0] req_seen;
 
   sacq_sync #(
       .WIDTH      (LANES),
@@ -246,19 +246,19 @@ module sacq_trk_bridge (
   assign reg_strb_ok = strb_ok_hold_reg;
 
   // bus half, hits
-  reg                        hit_req_reg;
-  reg                        hit_ready_reg;
-  reg  [          PRN_W-1:0] prn_hold_reg;
-  reg  [          SEQ_W-1:0] seq_hold_reg;
+  reg                         hit_req_reg;
+  reg                         hit_ready_reg;
+  reg  [           PRN_W-1:0] prn_hold_reg;
+  reg  [           SEQ_W-1:0] seq_hold_reg;
   reg  [CODE_PHASE_W_HIT-1:0] code_phase_hold_reg;
-  reg  [      DOPPLER_W-1:0] doppler_hold_reg;
-  reg  [        COUNT_W-1:0] start_count_hold_reg;
-  wire                       hit_ack_seen;
+  reg  [       DOPPLER_W-1:0] doppler_hold_reg;
+  reg  [         COUNT_W-1:0] start_count_hold_reg;
+  wire                        hit_ack_seen;
 
   // front-end half, hits
-  reg                        hit_valid_reg;
-  reg                        hit_ack_reg;
-  wire                       hit_req_seen;
+  reg                         hit_valid_reg;
+  reg                         hit_ack_reg;
+  wire                        hit_req_seen;
 
   sacq_sync #(
       .WIDTH      (1),
@@ -320,7 +320,7 @@ module sacq_trk_bridge (
     end else begin
       hit_valid_reg <= (hit_req_seen && !hit_ack_reg && !hit_valid_reg) ||
           (hit_valid_reg && !hit_take);
-      hit_ack_reg   <= hit_req_seen && (hit_ack_reg || hit_copied);
+      hit_ack_reg <= hit_req_seen && (hit_ack_reg || hit_copied);
     end
   end
 
