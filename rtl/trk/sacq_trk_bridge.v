@@ -140,8 +140,8 @@ module sacq_trk_bridge (
   wire answered = (apb_state_reg == APB_BUSY) && ack_seen[bus_lane_reg];
 
   // Every access ends at once while the front end is seen in reset, one just
-  // starting as well as one already waiting.
-  wire refused = rst_n && fe_in_reset && access && (apb_state_reg != APB_DONE);
+  // starting as well as one already waiting or answered.
+  wire refused = rst_n && fe_in_reset && access;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -206,7 +206,7 @@ module sacq_trk_bridge (
 
   assign s_apb_pready  = done || refused;
   assign s_apb_pslverr = (done && pslverr_reg) || refused;
-  assign s_apb_prdata  = done ? prdata_reg : {TRK_DATA_W{1'b0}};
+  assign s_apb_prdata  = (done && !refused) ? prdata_reg : {TRK_DATA_W{1'b0}};
 
   // front-end half: one register access per lane, in lane order
   wire fe_live = !fe_hold;
