@@ -282,9 +282,8 @@ module sacq_trk_bridge (
       .q    (hit_req_seen)
   );
 
-  // A hit is not taken again in the cycle of its own ready pulse, in which the
-  // source still offers it.
-  wire hit_raise = s_hit_valid && !bus_hold && !hit_req_reg && !hit_ack_seen && !hit_ready_reg;
+  // the acknowledge is still seen high in the ready cycle, so the hit is not taken twice
+  wire hit_raise = s_hit_valid && !bus_hold && !hit_req_reg && !hit_ack_seen;
   wire hit_answered = hit_req_reg && hit_ack_seen;
 
   always @(posedge clk) begin
