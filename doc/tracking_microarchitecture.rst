@@ -75,6 +75,32 @@ On the front-end side the bridge drives the register port and the hit port below
    * - ``hit_take``
      - One-cycle pulse from the handoff: it has copied the fields
 
+Accesses alternate between two request and acknowledge pairs (lanes 0 and 1), and both halves start at lane 0 after every hold. An access raises its lane's request once that lane's acknowledge is seen low, so the next access can start while the previous lane still returns to zero. The front-end half serves the lanes in turn. It issues ``reg_req`` when the expected lane's request is seen, loads ``reg_rdata`` and ``reg_slverr`` into held registers at ``reg_resp`` and raises that lane's acknowledge in the same edge. The bus half copies the held answer when it sees the acknowledge and asserts ``PREADY`` in the next cycle. An access therefore never waits for the previous one to return to zero, and back-to-back accesses meet the specification's completion bound.
+
+The hit crossing has one request and acknowledge pair. The front-end half raises ``hit_valid`` when it sees the request and raises the acknowledge after ``hit_take``. The bus half pulses ``s_hit_ready`` in the cycle after it sees the acknowledge and lowers the request in the same edge.
+
+Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front-end hold is asserted while either the front-end reset or the front end's copy of the bus reset is asserted. The bus hold is asserted while the bus reset or the bus side's copy of the front-end reset is asserted, and also until the front-end hold has been seen low through a two-stage synchronizer, which is reset to the held state. A hold clears that half's requests, acknowledges, lane pointers and synchronizers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Front-end reset while an access waits
+     - The bus side's copy falls asynchronously, so ``PREADY`` and ``PSLVERR`` are driven in the same cycle with read data 0, and the request is cleared at the next ``clk`` edge
+   * - Access while the front end is in reset
+     - ``PREADY`` and ``PSLVERR`` in the first cycle of the access phase. These two outputs are combinational from ``PSEL``, ``PENABLE`` and a reset flop
+   * - First access after a front-end reset
+     - It waits without an error until the bus hold is released, two or three ``clk`` cycles after the front end's own release
+   * - Bus reset during an access
+     - The front-end half drops its acknowledges and ``hit_valid`` and returns to lane 0. An access or hit already passed to the registers or the handoff has acted
+   * - First access after a bus reset
+     - It waits until the front-end half has been held and released, then proceeds normally
+
+``hit_valid`` falls without ``hit_take`` only while the front-end half is held for a bus reset. The bus half can offer a new hit once it leaves its hold, and a hit kept across the reset could be taken with fields from both.
+
+The held buses (``reg_*``, ``hit_*`` and the front end's held answer) change only while no request or acknowledge that covers them is seen by the other side, and they are stable at least two cycles of the receiving clock before they are used. Synthesis can treat the paths from these registers into the other clock as false paths, the same way as the synchronizer inputs.
+
 Registers
 ---------
 
@@ -97,6 +123,16 @@ The measurement bank latches, in the cycle of a tick's count, every channel's ``
      - One-cycle pulses from the handoff when it drops a hit, one reason each
    * - ``ch_stop``
      - One-hot one-cycle pulse of a ``CH_CMD`` stop
+
+The response register loads the read data (0 for a write) and the error at the end of the ``reg_req`` cycle. ``PSLVERR`` is raised for a write whose ``reg_strb_ok`` is low, for a ``CH_CMD`` write whose ``CHANNEL`` is 12 or above, and for a write of a loop register while any bit of ``STATUS.BUSY`` is set. A channel is busy while its ``STATE`` is non-zero or its ``STOPPING`` bit is set. Registers with unused bits store the written value masked to their fields, so reads and the configuration outputs show zeros there.
+
+The next periodic tick is held as a 64-bit count. It is reset to ``MEAS_PERIOD``'s reset value, advanced by ``MEAS_PERIOD`` at each periodic tick and set to ``N + 1 + MEAS_PERIOD`` by a write in the cycle of count ``N``. A tick happens in a cycle whose count equals it (while ``MEAS_PERIOD`` is not 0) or in the cycle of a registered measurement request. The measurement bank is a flat set of registers, ``CH_STATUS`` and the ``meas`` bus of every channel, loaded only at a tick and not reset. A flag set by the first tick after the front-end reset makes every ``MEAS_*`` channel register read 0 before it. The read mux decodes the full address in one cycle, and the channel registers select the channel from address bits [9:6] and the word from bits [5:0].
+
+The bit FIFO (``sacq_trk_bit_fifo``) holds 32 entries of 21 bits (channel, bit and index) in flops and expands them to the entry layout at its output. In each cycle a pop is applied first. Each offering channel gets a rank, the number of lower channels offering in the same cycle, and it is written to slot ``write pointer + rank`` when its rank is below the free space after the pop. The rest are counted as dropped. The FIFO reports its level, the head entry (0 when empty), the level event and the number dropped in the cycle.
+
+``DROP_COUNTS`` and ``FIFO_DROPS`` saturate at 255. A clearing write sets a counter to 0 before the increments of the same cycle are added, so a drop in the cycle of the clear leaves the count of that cycle. ``IRQ_STATUS`` and ``FLAGS`` take ``(old & ~cleared) | events``.
+
+``CH_CMD`` with both ``START`` and ``STOP`` makes a stop only. ``sw_start_g2``, ``sw_start_sample``, ``sw_start_code`` and ``sw_start_carrier`` are the ``START_*`` registers as stored, and they cannot change in the cycle of the ``sw_start`` pulse because no other access can act there.
 
 Handoff
 -------
