@@ -1,0 +1,113 @@
+module sacq_trk_handoff_checker (
+    fe_clk,
+    fe_rst_n,
+    hit_valid,
+    hit_take,
+    stepping,
+    hit_issue,
+    limit,
+    sw_accept,
+    sw_pick,
+    reserved,
+    ch_idle,
+    start_valid,
+    start_sample,
+    refusals,
+    drops
+);
+
+  `include "sacq_trk_defs.vh"
+
+  localparam integer CH = TRK_CHANNELS;
+  localparam integer STEP_LIMIT = 1100;
+  localparam integer REFUSAL_W = 2;
+  localparam integer DROP_W = 4;
+
+  input wire fe_clk;
+  input wire fe_rst_n;
+  input wire hit_valid;
+  input wire hit_take;
+  input wire stepping;
+  input wire hit_issue;
+  input wire [COUNT_W-1:0] limit;
+  input wire sw_accept;
+  input wire [CH-1:0] sw_pick;
+  input wire [CH-1:0] reserved;
+  input wire [CH-1:0] ch_idle;
+  input wire [CH-1:0] start_valid;
+  input wire [COUNT_W-1:0] start_sample;
+  input wire [REFUSAL_W-1:0] refusals;
+  input wire [DROP_W-1:0] drops;
+
+  // cycles spent stepping the current hit
+  int unsigned step_cycles;
+
+  always @(posedge fe_clk) begin
+    if (!fe_rst_n || !stepping) begin
+      step_cycles <= 0;
+    end else begin
+      step_cycles <= step_cycles + 1;
+    end
+  end
+
+  // verilog_format: off
+
+  a_take_with_valid :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) hit_take |-> hit_valid)
+  else $error("handoff took a hit that was not offered");
+
+  a_step_limit :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) stepping |-> step_cycles < STEP_LIMIT)
+  else $error("handoff stepping past %0d cycles", STEP_LIMIT);
+
+  // start bus
+  a_start_one_hot :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) $onehot0(start_valid))
+  else $error("start_valid %b is not one-hot", start_valid);
+
+  a_start_idle :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) (start_valid & ~ch_idle) == '0)
+  else $error("start of a channel that is not idle, start_valid %b idle %b", start_valid, ch_idle);
+
+  a_start_reserved :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) (start_valid & ~reserved) == '0)
+  else $error("start of a channel that was not reserved");
+
+  a_software_next_cycle :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) sw_accept |=> start_valid == $past(sw_pick))
+  else $error("software start not issued in the cycle after its judgement");
+
+  a_hit_after_margin :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) hit_issue |=> start_sample >= limit)
+  else $error("hit start sample %0d before its margin %0d", start_sample, limit);
+
+  // one reason per refusal or drop
+  a_one_refusal :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) $onehot0(refusals))
+  else $error("software start refused for two reasons");
+
+  a_one_drop :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) $onehot0(drops))
+  else $error("hit dropped for two reasons");
+
+  // verilog_format: on
+
+endmodule
+
+bind sacq_trk_handoff sacq_trk_handoff_checker u_handoff_checker (
+    .fe_clk      (fe_clk),
+    .fe_rst_n    (fe_rst_n),
+    .hit_valid   (hit_valid),
+    .hit_take    (hit_take),
+    .stepping    (state_reg == STATE_STEP),
+    .hit_issue   (hit_issue),
+    .limit       (limit_reg),
+    .sw_accept   (sw_accept),
+    .sw_pick     (sw_pick),
+    .reserved    (reserved_reg),
+    .ch_idle     (ch_idle),
+    .start_valid (start_valid),
+    .start_sample(start_data[START_SAMPLE_LSB+:COUNT_W]),
+    .refusals    ({sw_refused_busy, sw_refused_late}),
+    .drops       ({drop_no_channel, drop_bad_prn, drop_ahead, drop_too_old})
+);
