@@ -6,7 +6,7 @@
 localparam integer TRK_CHANNELS = 12;
 localparam integer TRK_CHANNEL_W = 4;
 localparam integer TRK_VERSION = 1;
-localparam integer TRK_ID_TAG = 8'h54;
+localparam integer TRK_ID_TAG = 'h54;
 
 // sample count and timing
 localparam integer COUNT_W = 64;
