@@ -1,5 +1,6 @@
 // paths are relative to the repository root
 rtl/common/sacq_clock_gate.v
+rtl/common/sacq_ram_access.v
 rtl/common/sacq_ram_sp.v
 rtl/common/sacq_reset_sync.v
 rtl/common/sacq_sample_counter.v
@@ -12,5 +13,10 @@ rtl/trk/sacq_trk_prn_table.v
 rtl/trk/sacq_trk_channel.v
 rtl/trk/sacq_trk_code_gen.v
 rtl/trk/sacq_trk_loop.v
+rtl/trk/sacq_trk_loop_alu.v
+rtl/trk/sacq_trk_cordic.v
+rtl/trk/sacq_trk_scale.v
+rtl/trk/sacq_trk_log.v
+rtl/trk/sacq_trk_log_table.v
 rtl/trk/sacq_trk_power.v
 rtl/trk/sacq_trk.v
