@@ -138,7 +138,6 @@ module sacq_trk_loop (
   reg  [    SETTLE_W-1:0] settle_reg;
   reg  [   CHANNEL_W-1:0] channel_reg;
   reg  [   CHANNEL_W-1:0] last_reg;
-  reg  [  REQ_KIND_W-1:0] kind_reg;
   reg  [     STATE_W-1:0] loop_reg;
   reg  [       ACC_W-1:0] ie_reg;
   reg  [       ACC_W-1:0] qe_reg;
@@ -160,6 +159,11 @@ module sacq_trk_loop (
   wire [    CORDIC_W-1:0] scaled1;
   wire [    CORDIC_W-1:0] scaled2;
   wire [    CORDIC_W-1:0] scaled3;
+
+  // The kind is read in the take cycle, because a stop can replace a waiting
+  // dump request between the grant and the take.
+  wire take_valid = ch_req[channel_reg];
+  wire [REQ_KIND_W-1:0] take_kind = ch_req_kind[channel_reg*REQ_KIND_W+:REQ_KIND_W];
 
   // round-robin arbiter, starting after the channel served last
   reg  [   CHANNEL_W-1:0] grant_channel;
@@ -245,7 +249,7 @@ module sacq_trk_loop (
     end else begin
       read_pipe_reg <= {read_pipe_reg[READ_LATENCY-2:0], read_issue};
       if (state_reg == ST_TAKE) begin
-        reading_reg   <= (kind_reg == REQ_DUMP);
+        reading_reg   <= take_valid && (take_kind == REQ_DUMP);
         loaded_reg    <= 1'b0;
         read_word_reg <= {WORD_W{1'b0}};
       end else begin
@@ -718,7 +722,6 @@ module sacq_trk_loop (
       first_idle_reg <= 1'b0;
       channel_reg    <= {CHANNEL_W{1'b0}};
       last_reg       <= {CHANNEL_W{1'b0}};
-      kind_reg       <= REQ_DUMP;
     end else begin
       first_idle_reg <= 1'b0;
       if (!ram_step || write_issue) begin
@@ -731,14 +734,16 @@ module sacq_trk_loop (
             state_reg   <= ST_TAKE;
             channel_reg <= grant_channel;
             last_reg    <= grant_channel;
-            kind_reg    <= ch_req_kind[grant_channel*REQ_KIND_W+:REQ_KIND_W];
           end
         end
         ST_TAKE: begin
           step_reg <= {STEP_COUNT_W{1'b0}};
-          if (kind_reg == REQ_START) begin
+          if (!take_valid) begin
+            state_reg      <= ST_IDLE;
+            first_idle_reg <= 1'b1;
+          end else if (take_kind == REQ_START) begin
             state_reg <= ST_SEED;
-          end else if (kind_reg == REQ_DUMP) begin
+          end else if (take_kind == REQ_DUMP) begin
             state_reg <= ST_PLL;
           end else begin
             state_reg <= ST_FINISH;
@@ -806,7 +811,7 @@ module sacq_trk_loop (
 
   // request capture
   always @(posedge fe_gclk) begin
-    if (state_reg == ST_TAKE && kind_reg == REQ_DUMP) begin
+    if (state_reg == ST_TAKE && take_kind == REQ_DUMP) begin
       ie_reg         <= dump_word[DUMP_IE_LSB+:ACC_W];
       qe_reg         <= dump_word[DUMP_QE_LSB+:ACC_W];
       ip_reg         <= dump_word[DUMP_IP_LSB+:ACC_W];
@@ -875,7 +880,7 @@ module sacq_trk_loop (
 
   // loop state updates
   always @(posedge fe_gclk) begin
-    if (state_reg == ST_TAKE && kind_reg == REQ_START) begin
+    if (state_reg == ST_TAKE && take_kind == REQ_START) begin
       loop_reg <= seed_state;
     end
     if (read_pipe_reg[READ_LATENCY-1]) begin
@@ -945,7 +950,7 @@ module sacq_trk_loop (
   // outputs
   wire [CH-1:0] channel_one_hot = {{(CH - 1) {1'b0}}, 1'b1} << channel_reg;
 
-  assign take = (state_reg == ST_TAKE) ? channel_one_hot : {CH{1'b0}};
+  assign take = (state_reg == ST_TAKE && take_valid) ? channel_one_hot : {CH{1'b0}};
   assign done = (state_reg == ST_FINISH) ? channel_one_hot : {CH{1'b0}};
   assign res_valid = (state_reg == ST_RESULT) ? channel_one_hot : {CH{1'b0}};
   assign res_data = result_reg;
