@@ -1,1 +1,2 @@
 // paths are relative to the repository root
+rtl/trk/sacq_trk_loop_checker.sv

@@ -1,0 +1,127 @@
+module sacq_trk_loop_checker (
+    input wire          clk,
+    input wire          rst_n,
+    input wire [  11:0] ch_req,
+    input wire [  23:0] ch_req_kind,
+    input wire [  11:0] take,
+    input wire [  11:0] done,
+    input wire [  11:0] res_valid,
+    input wire          busy,
+    input wire [ 287:0] config_words,
+    input wire [   3:0] state,
+    input wire [   3:0] channel,
+    input wire          ram_access,
+    input wire          awake
+);
+
+  `include "sacq_trk_defs.vh"
+
+  localparam int CH = TRK_CHANNELS;
+  localparam int DUMP_LIMIT = 256;
+  localparam int WAIT_LIMIT = UPDATE_LAG * 3 / 4;
+  localparam int LAST_STATE = 14;
+
+  // requests and results in flight
+  logic [CH-1:0] in_flight;
+  int wait_cycles[CH];
+  int dump_age;
+  logic [287:0] config_past;
+  logic busy_past;
+
+  wire [CH-1:0] dump_taken;
+  wire [CH-1:0] start_or_stop;
+  genvar c;
+  generate
+    for (c = 0; c < CH; c++) begin : g_kind
+      assign dump_taken[c] = take[c] && ch_req_kind[c*REQ_KIND_W+:REQ_KIND_W] == REQ_DUMP;
+      assign start_or_stop[c] = ch_req_kind[c*REQ_KIND_W+:REQ_KIND_W] != REQ_DUMP;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+      dump_age  <= 0;
+      for (int k = 0; k < CH; k++) wait_cycles[k] <= 0;
+    end else begin
+      in_flight <= (in_flight & ~res_valid) | dump_taken;
+      dump_age  <= (|dump_taken) ? 1 : (|in_flight && !(|res_valid)) ? dump_age + 1 : 0;
+      for (int k = 0; k < CH; k++) begin
+        wait_cycles[k] <= (ch_req[k] && !take[k] && !done[k]) ? wait_cycles[k] + 1 : 0;
+      end
+    end
+    config_past <= config_words;
+    busy_past   <= busy;
+  end
+
+  // verilog_format: off
+  // pulses
+  a_one_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({take, done, res_valid}))
+  else $error("more than one of take, done and res_valid");
+
+  a_take_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & ~ch_req) == '0)
+  else $error("take of a channel without a request (take %h req %h)", take, ch_req);
+
+  a_done_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (done & ~ch_req) == '0)
+  else $error("done of a channel without a request (done %h req %h)", done, ch_req);
+
+  a_done_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (done & ~start_or_stop) == '0)
+  else $error("done answers a dump");
+
+  a_result_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (res_valid & ~in_flight) == '0)
+  else $error("result of channel %0d without a dump in flight", channel);
+
+  a_pulse_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) |{take, done, res_valid} |-> busy)
+  else $error("engine pulse while not busy");
+
+  // time bounds
+  a_dump_time :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_age <= DUMP_LIMIT)
+  else $error("dump still in flight %0d cycles after its take", dump_age);
+
+  generate
+    for (c = 0; c < CH; c++) begin : g_wait
+      a_request_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles[c] <= WAIT_LIMIT)
+      else $error("channel %0d has waited %0d cycles", c, wait_cycles[c]);
+    end
+  endgenerate
+
+  // sequencer
+  a_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(state) <= LAST_STATE)
+  else $error("sequencer state %0d", state);
+
+  a_access_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_access |-> awake)
+  else $error("state RAM access while asleep");
+
+  // the configuration stays fixed while the engine works
+  a_config_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && busy_past |-> config_words == config_past)
+  else $error("loop configuration changed during a request");
+  // verilog_format: on
+
+endmodule
+
+bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
+    .clk         (fe_gclk),
+    .rst_n       (fe_rst_n),
+    .ch_req      (ch_req),
+    .ch_req_kind (ch_req_kind),
+    .take        (take),
+    .done        (done),
+    .res_valid   (res_valid),
+    .busy        (busy),
+    .config_words({if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time, pull_in_cfg, cn0_cfg}),
+    .state       (state_reg),
+    .channel     (channel_reg),
+    .ram_access  (read_issue || write_issue),
+    .awake       (awake)
+);
