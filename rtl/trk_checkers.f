@@ -4,3 +4,4 @@ rtl/trk/sacq_trk_regs_checker.sv
 rtl/trk/sacq_trk_bit_fifo_checker.sv
 rtl/trk/sacq_trk_channel_checker.sv
 rtl/trk/sacq_trk_handoff_checker.sv
+rtl/trk/sacq_trk_loop_checker.sv
