@@ -1,7 +1,8 @@
 // paths are relative to the repository root
-// the tracking block's modules are found by name in rtl/trk
++incdir+dv/harness
 -f rtl/models/models.f
 -f rtl/sacq_small.f
+// the tracking block's modules are found by name in rtl/trk
 -y rtl/trk
 -y rtl/common
 +libext+.v

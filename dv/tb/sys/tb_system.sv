@@ -93,7 +93,7 @@ module tb_system;
 
   // scenario
   localparam int SATELLITES = 4;
-  localparam longint SIGNAL_SEED = 7001;
+  localparam longint DEFAULT_SIGNAL_SEED = 7001;
   localparam int ALTERNATING_BITS = 12;
   localparam int JOB_ROWS = 21;
   localparam int JOB_M = 4;
@@ -311,6 +311,8 @@ module tb_system;
       if (hit_waiting)
         check(hit_valid === 1'b1 && hit_fields === hit_held,
               "the hit on offer changed or was withdrawn before s_hit_ready");
+      if (hit_ready === 1'b1)
+        check(hit_valid === 1'b1, "s_hit_ready high without a hit on offer");
       if (hit_valid === 1'b1 && hit_ready === 1'b1) begin
         hit_t hit;
         hit.prn = int'(hit_prn);
@@ -873,6 +875,8 @@ module tb_system;
     $finish;
   endtask
 
+  longint signal_seed;
+
   initial begin
     void'(sys_simulator_errors(1000000));
     for (int s = 0; s < SATELLITES; s++) begin
@@ -888,7 +892,10 @@ module tb_system;
       bit_position[s] = -1;
       first_bit[s] = -1;
     end
-    if (sys_start(SIGNAL_SEED) != 0) begin
+    signal_seed = DEFAULT_SIGNAL_SEED;
+    void'($value$plusargs("signal_seed=%d", signal_seed));
+    $display("tb_system: signal seed %0d", signal_seed);
+    if (sys_start(signal_seed) != 0) begin
       fail("the signal harness refused the satellites");
       finish_test();
     end
