@@ -632,6 +632,7 @@ module tb_system;
   task automatic check_starts();
     logic [31:0] data;
     logic [31:0] low;
+    bit error;
     longint limit;
     bit all_busy;
 
@@ -684,6 +685,11 @@ module tb_system;
     end
     trk_expect(TRK_FLAGS, 32'd0, "FLAGS after the hits");
     trk_expect(TRK_DROP_COUNTS, 32'd0, "DROP_COUNTS after the hits");
+
+    // loop registers are fixed while a channel is busy
+    apb(1'b1, 1'b1, 14'(TRK_LOCK_TIME), 32'h0001_0001, data, error);
+    check(error === 1'b1, "LOCK_TIME written while channels are busy without PSLVERR");
+    trk_expect(TRK_LOCK_TIME, LOCK_TIME_VALUE, "LOCK_TIME after a refused write");
   endtask
 
   // a bit entry committed at a count from low to high ends a harness bit whose end plus UPDATE_LAG
