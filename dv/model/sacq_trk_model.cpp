@@ -888,34 +888,47 @@ void Model::push_bits(uint64_t n) {
 }
 
 // correlation
+// the replicas are constant within a half chip, so the mixed samples are summed first and weighted at each
+// half-chip boundary
 void Model::correlate(int index, const uint8_t* codes, size_t count) {
   Channel& ch = channels_[index];
   uint32_t phase = ch.phase, cycles = ch.cycles, frac = ch.frac;
   const uint32_t carrier = ch.carrier, code = ch.code;
   int chip = ch.chip;
   int32_t ie = ch.sums[0], qe = ch.sums[1], ip = ch.sums[2], qp = ch.sums[3], il = ch.sums[4], ql = ch.sums[5];
+  int32_t run_i = 0, run_q = 0;
   const int8_t* replica = ch.replica.data();
   const int8_t* mix_i = kMix.i;
   const int8_t* mix_q = kMix.q;
 
-  for (size_t j = 0; j < count; ++j) {
-    const int entry = (codes[j] & 3) * 8 + static_cast<int>(phase >> 29);
-    const int32_t i = mix_i[entry], q = mix_q[entry];
+  auto weigh = [&]() {
     const int half = static_cast<int>(frac >> 31);
     const int32_t prompt = replica[chip + 1];
     const int32_t early = replica[chip + 1 + half];
     const int32_t late = replica[chip + half];
-    ie += early * i;
-    qe += early * q;
-    ip += prompt * i;
-    qp += prompt * q;
-    il += late * i;
-    ql += late * q;
+    ie += early * run_i;
+    qe += early * run_q;
+    ip += prompt * run_i;
+    qp += prompt * run_q;
+    il += late * run_i;
+    ql += late * run_q;
+    run_i = run_q = 0;
+  };
+
+  for (size_t j = 0; j < count; ++j) {
+    const int entry = (codes[j] & 3) * 8 + static_cast<int>(phase >> 29);
+    run_i += mix_i[entry];
+    run_q += mix_q[entry];
 
     const uint32_t next_phase = phase + carrier;
     cycles += next_phase < phase;
     phase = next_phase;
     const uint32_t next_frac = frac + code;
+    if (((next_frac ^ frac) >> 31) == 0) {
+      frac = next_frac;
+      continue;
+    }
+    weigh();
     const bool carry = next_frac < frac;
     frac = next_frac;
     if (carry && ++chip == kCodeChips) {
@@ -930,6 +943,7 @@ void Model::correlate(int index, const uint8_t* codes, size_t count) {
       ie = qe = ip = qp = il = ql = 0;
     }
   }
+  weigh();
 
   ch.phase = phase;
   ch.cycles = cycles;

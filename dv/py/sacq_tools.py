@@ -15,7 +15,9 @@ FLAGS = ["-O2", "-std=c++17", "-Wall", "-Wextra", "-I" + str(ROOT / "dv" / "harn
 HARNESS = ["dv/harness/sacq_signal.cpp"]
 TRACK = ["dv/harness/sacq_track_signal.cpp"] + HARNESS
 MODEL = ["dv/model/sacq_model.cpp"]
-HEADERS = ["dv/harness/sacq_signal.h", "dv/harness/sacq_track_signal.h", "dv/model/sacq_model.h", "dv/py/sacq_tools.py"]
+TRK_MODEL = ["dv/model/sacq_trk_model.cpp"]
+HEADERS = ["dv/harness/sacq_signal.h", "dv/harness/sacq_track_signal.h", "dv/model/sacq_model.h", "dv/model/sacq_trk_model.h",
+           "dv/py/sacq_tools.py"]
 
 PROGRAMS = {
     "sacq_siggen": ["dv/harness/sacq_siggen.cpp"] + HARNESS,
@@ -24,6 +26,8 @@ PROGRAMS = {
     "test_model": ["dv/model/test_model.cpp", "dv/model/sacq_model_dpi.cpp"] + MODEL + HARNESS,
     "track_siggen": ["dv/harness/sacq_track_siggen.cpp"] + TRACK,
     "test_track_signal": ["dv/harness/test_track_signal.cpp"] + TRACK,
+    "test_trk_model": ["dv/model/test_trk_model.cpp", "dv/model/sacq_trk_model_dpi.cpp"] + TRK_MODEL + TRACK,
+    "trk_trials": ["dv/model/sacq_trk_trials.cpp"] + TRK_MODEL + TRACK,
 }
 
 

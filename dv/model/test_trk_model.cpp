@@ -1,0 +1,695 @@
+#include <ctime>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <vector>
+
+#include "sacq_signal.h"
+#include "sacq_track_signal.h"
+#include "sacq_trk_model.h"
+
+using namespace sacq::trk;
+
+extern "C" {
+int trk_loop_seed(int channel, unsigned doppler_step);
+int trk_loop_dump(int channel, unsigned if_step, unsigned pll_pull_in, unsigned pll_track, unsigned fll_gain,
+                  unsigned dll_gain, unsigned lock_cfg, unsigned lock_time, unsigned pull_in_cfg, unsigned cn0_cfg,
+                  int generation, int ms, int ie, int qe, int ip, int qp, int il, int ql, unsigned* carrier,
+                  unsigned* code, int* track, int* phase_lock, int* bit_sync, int* bit_position, int* cn0, int* loss,
+                  int* bit_valid, int* bit, int* bit_index);
+int trk_vector_angle(int x, int y);
+int trk_divide(int a, int b);
+}
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const char* format, double a = 0, double b = 0, double c = 0) {
+  if (condition) {
+    ++passed;
+    return;
+  }
+  ++failed;
+  std::printf("FAIL ");
+  std::printf(format, a, b, c);
+  std::printf("\n");
+}
+
+constexpr double kPi = 3.141592653589793238462643383279502884;
+constexpr double kSampleRate = 16.368e6;
+constexpr uint64_t kMs = 16368;
+
+// vectoring and divide against double precision
+void test_vectoring() {
+  std::mt19937_64 random(1);
+  const double gain = [] {
+    double k = 1.0;
+    for (int i = 0; i < 14; ++i) k *= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
+    return k;
+  }();
+  double worst_angle = 0.0, worst_magnitude = 0.0;
+  for (int trial = 0; trial < 200000; ++trial) {
+    const int bits = 1 + static_cast<int>(random() % 21);
+    const int64_t range = int64_t{1} << bits;
+    int64_t pair[2] = {static_cast<int64_t>(random() % (2 * range)) - range,
+                       static_cast<int64_t>(random() % (2 * range)) - range};
+    scale(pair, 2);
+    if (pair[0] == 0 && pair[1] == 0) continue;
+    const Vectored v = vectoring(pair[0], pair[1]);
+    const double angle = std::atan2(static_cast<double>(pair[1]), static_cast<double>(pair[0])) / (2 * kPi) * 65536.0;
+    double error = v.angle - angle;
+    if (error > 32768) error -= 65536;
+    if (error < -32768) error += 65536;
+    worst_angle = std::max(worst_angle, std::fabs(error));
+    const double length = std::hypot(static_cast<double>(pair[0]), static_cast<double>(pair[1]));
+    worst_magnitude = std::max(worst_magnitude, std::fabs(v.magnitude / gain - length) / length);
+  }
+  std::printf("vectoring: worst angle error %.2f of 2^-16 turn, worst magnitude error %.2e\n", worst_angle, worst_magnitude);
+  check(worst_angle <= 8.0, "vectoring angle error %.2f above 8 units of 2^-16 turn", worst_angle);
+  check(worst_magnitude <= 2e-5 * 64, "vectoring magnitude relative error %.2e above 1.28e-3", worst_magnitude);
+  check(vectoring(0, 0).angle == 0 && vectoring(0, 0).magnitude == 0, "vectoring of a zero vector is not 0");
+
+  // PLL theta stays within a quarter turn for x >= 0
+  int outside = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    int64_t pair[2] = {static_cast<int64_t>(random() % 100000), static_cast<int64_t>(random() % 200001) - 100000};
+    scale(pair, 2);
+    if (std::abs(vectoring(pair[0], pair[1]).angle) > 16384 + 8) ++outside;
+  }
+  check(outside == 0, "%.0f PLL angles outside a quarter turn", outside);
+
+  double worst_quotient = 0.0;
+  // the DLL divides sums of magnitudes of 20-bit values, so b >= 2^16 covers its range with room
+  for (int trial = 0; trial < 200000; ++trial) {
+    const int64_t b = (int64_t{1} << 16) + static_cast<int64_t>(random() % ((int64_t{1} << 23) - (int64_t{1} << 16)));
+    const int64_t a = static_cast<int64_t>(random() % (2 * b + 1)) - b;
+    const double error = std::fabs(divide(a, b) - 32768.0 * a / b);
+    worst_quotient = std::max(worst_quotient, error);
+  }
+  std::printf("divide: worst error %.2f of 2^-15\n", worst_quotient);
+  check(worst_quotient <= 4.0, "divide error %.2f above 4 units of 2^-15", worst_quotient);
+  check(divide(5, 0) == 0, "divide by zero is not 0");
+}
+
+void test_scale() {
+  int64_t values[4] = {3, -5, 0, 1};
+  scale(values, 4);
+  check(values[0] == 3 * (1 << 17) && values[1] == -5 * (1 << 17) && values[3] == 1 << 17, "scale of small values");
+  int64_t large[2] = {(int64_t{1} << 30) + 12345, -(int64_t{1} << 29) - 1};
+  scale(large, 2);
+  check(large[0] == ((int64_t{1} << 30) + 12345) >> 11 && large[1] == (-(int64_t{1} << 29) - 1) >> 11,
+        "scale of large values floors");
+  int64_t zeros[2] = {0, 0};
+  scale(zeros, 2);
+  check(zeros[0] == 0 && zeros[1] == 0, "scale of zeros");
+}
+
+void test_log() {
+  std::mt19937_64 random(2);
+  double worst = 0.0;
+  for (uint64_t u = 1; u < 5000; ++u) worst = std::max(worst, std::fabs(log_db(u) / 65536.0 - 10.0 * std::log10(u)));
+  for (int trial = 0; trial < 200000; ++trial) {
+    const uint64_t u = (random() >> (random() % 63)) | 1;
+    worst = std::max(worst, std::fabs(log_db(u) / 65536.0 - 10.0 * std::log10(static_cast<double>(u))));
+  }
+  std::printf("L(u): worst error %.4f dB\n", worst);
+  check(worst <= 0.07, "L(u) error %.4f dB above 0.07 dB", worst);
+  bool table = log_table()[0] == 0;
+  for (int f = 0; f < 64; ++f)
+    table = table && std::fabs(log_table()[f] - 655360.0L * std::log10(1.0L + f / 64.0L)) <= 0.5L;
+  check(table, "log table differs from round(655360 log10(1 + f / 64))");
+}
+
+// PRN table against the harness's codes and the acquisition harness's Gold codes
+void test_prn_table() {
+  int bad_state = 0, bad_code = 0, bad_gold = 0, prns = 0;
+  for (int prn = 0; prn < 256; ++prn) {
+    const int state = prn_g2_state(prn);
+    const bool listed = (prn >= 1 && prn <= 32) || (prn >= 120 && prn <= 158) || (prn >= 193 && prn <= 202);
+    if (!listed) {
+      if (state >= 0) ++bad_state;
+      continue;
+    }
+    ++prns;
+    if (state != sacq::g2_initial_state(prn)) ++bad_state;
+    const std::array<int8_t, kCodeChips> code = code_from_g2(static_cast<uint16_t>(state));
+    const std::vector<uint8_t> chips = sacq::code_chips(prn);
+    for (int j = 0; j < kCodeChips; ++j)
+      if (code[j] != 1 - 2 * chips[j]) {
+        ++bad_code;
+        break;
+      }
+    if (prn <= 32) {
+      const std::vector<uint8_t> gold = sacq::gold_code(prn);
+      for (int j = 0; j < kCodeChips; ++j)
+        if (code[j] != 1 - 2 * gold[j]) {
+          ++bad_gold;
+          break;
+        }
+    }
+  }
+  check(prns == 81, "%.0f PRNs in the table", prns);
+  check(bad_state == 0, "%.0f G2 states differ from the harness", bad_state);
+  check(bad_code == 0, "%.0f codes differ from the harness", bad_code);
+  check(bad_gold == 0, "%.0f GPS codes differ from the Gold codes", bad_gold);
+}
+
+// aid and the epoch stepping of a hit against double precision
+void test_handoff_arithmetic() {
+  std::mt19937_64 random(3);
+  double worst_aid = 0.0;
+  for (int trial = 0; trial < 100000; ++trial) {
+    const int32_t d = static_cast<int32_t>(random() % 2000001) - 1000000;
+    worst_aid = std::max(worst_aid, std::fabs(aid(static_cast<uint32_t>(d)) - d / 1540.0));
+  }
+  check(worst_aid <= 1.02, "aid error %.3f above 1.02", worst_aid);
+  for (int d = -40; d <= 40; ++d) {
+    const double code = 268435456.0 * 250.0 * d / 1575.42e6;
+    check(std::fabs(aid(kDopplerStep250Hz * static_cast<uint32_t>(d)) - code) <= 1.5, "aid of %.0f steps is %.0f", d,
+          aid(kDopplerStep250Hz * static_cast<uint32_t>(d)));
+  }
+
+  int bad_sample = 0, bad_frac = 0, bad_steps = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    const uint64_t start = random() % (uint64_t{1} << 40);
+    const uint32_t phase = static_cast<uint32_t>(random() % 16368);
+    const int doppler = static_cast<int>(random() % 81) - 40;
+    const uint64_t accept = start + random() % 8184001;
+    const HitStart plan = hit_start(start, phase, doppler, accept, kIfStepReset);
+
+    const long double period = 16368.0L * (1.0L - 250.0L * doppler / 1575.42e6L);
+    const long double first = static_cast<long double>(start + phase);
+    const long double limit = static_cast<long double>(accept + kStartMargin);
+    const long steps = first >= limit ? 0 : static_cast<long>(std::ceil((limit - first) / period));
+    const long double epoch = first + steps * period;
+    const uint64_t sample = static_cast<uint64_t>(std::ceil(epoch));
+    const long double frac = (sample - epoch) * (1.0L + 250.0L * doppler / 1575.42e6L) / 16.0L;
+
+    // the double formulas round differently only within a few 2^-32 of a whole sample
+    if (std::fabs(epoch - std::round(epoch)) < 1e-6L) continue;
+    if (plan.steps != steps) ++bad_steps;
+    if (plan.start_sample != sample) ++bad_sample;
+    if (std::fabs(plan.code_frac / 4294967296.0L - frac) > 1e-6L) ++bad_frac;
+  }
+  check(bad_steps == 0, "%.0f hits step a different number of periods", bad_steps);
+  check(bad_sample == 0, "%.0f hits start at another sample", bad_sample);
+  check(bad_frac == 0, "%.0f hits have a code fraction off by more than 1e-6 chip", bad_frac);
+  const HitStart plan = hit_start(1000, 500, 4, 20000, kIfStepReset);
+  check(plan.carrier == kIfStepReset + 4 * 65600 && plan.doppler_step == 4 * 65600, "hit carrier step");
+}
+
+// register helpers on a model driven with a fixed sample buffer
+struct Driver {
+  Model model;
+  std::vector<uint8_t> samples;
+  uint64_t base = 0;
+
+  explicit Driver(std::vector<uint8_t> codes) : samples(std::move(codes)) {}
+
+  void to(uint64_t target) {
+    while (model.count() < target) {
+      const uint64_t n = model.count();
+      const size_t offset = static_cast<size_t>(n % samples.size());
+      const size_t length = static_cast<size_t>(std::min<uint64_t>(target - n, samples.size() - offset));
+      model.run(samples.data() + offset, length);
+    }
+  }
+  void write(uint32_t address, uint32_t data) {
+    model.write(model.count(), address, data);
+    to(model.count() + 2);
+  }
+  uint32_t read(uint32_t address) { return model.read(model.count(), address); }
+};
+
+std::vector<uint8_t> noise_free(double doppler, double code_phase, double cn0, uint64_t count, int prn = 5) {
+  sacq::TrackConfig config;
+  config.noise = false;
+  sacq::TrackSatellite s;
+  s.prn = prn;
+  s.cn0 = cn0;
+  s.doppler = doppler;
+  s.code_phase = code_phase;
+  s.carrier_phase = 0.3;
+  s.bit_epoch_offset = 3;
+  s.bits = {1, -1, -1, 1, -1, 1, 1, 1, -1, -1, 1, -1, 1, -1, -1, 1, 1, 1, -1, 1, -1, -1, 1, -1, 1, 1, -1, 1, -1, 1};
+  sacq::TrackSignal signal(config, {s}, 7);
+  std::vector<uint8_t> codes(count);
+  signal.generate(0, count, codes.data());
+  return codes;
+}
+
+// a noise-free signal: dumps against the amplitude from a direct average over the carrier cycle
+void test_correlation() {
+  const double doppler = 1234.0, cn0 = 80.0;
+  sacq::TrackConfig config;
+  config.noise = false;
+  sacq::TrackSatellite s;
+  s.prn = 5;
+  s.cn0 = cn0;
+  s.doppler = doppler;
+  s.code_phase = 100.3;
+  s.carrier_phase = 0.3;
+  s.bits = std::vector<int>(40, 1);
+  sacq::TrackSignal signal(config, {s}, 7);
+  const uint64_t count = 40 * kMs;
+  std::vector<uint8_t> codes(count);
+  signal.generate(0, count, codes.data());
+
+  Driver driver(codes);
+  const uint64_t start = signal.epoch_sample(0, 2) + 4;
+  const double chips = std::fmod(signal.code_phase(0, start), 1023.0);
+  const uint32_t carrier = kIfStepReset + static_cast<uint32_t>(std::llround(doppler * 4294967296.0 / kSampleRate));
+  driver.write(kStartG2, sacq::g2_initial_state(5));
+  driver.write(kStartSampleLo, static_cast<uint32_t>(start));
+  driver.write(kStartCode, static_cast<uint32_t>(std::llround(chips * 4294967296.0)));
+  driver.write(kStartCarrier, carrier);
+  driver.write(kPllPullIn, 0);
+  driver.write(kPllTrack, 0);
+  driver.write(kFllGain, 0);
+  driver.write(kDllGain, 0);
+  driver.write(kChCmd, 0x100);
+  driver.to(start + 4 * kMs);
+
+  // phase of the replica against the signal, and the mean of the quantized cosine times the tables
+  const double amplitude = signal.amplitude(0);
+  const double offset = std::fmod(signal.carrier_phase(0, start) + 4.092e6 * start / kSampleRate, 1.0);
+  const int cosine[8] = {2, 1, -1, -2, -2, -1, 1, 2}, sine[8] = {1, 2, 2, 1, -1, -2, -2, -1};
+  double mean_i = 0.0, mean_q = 0.0;
+  const int steps = 1 << 16;
+  for (int k = 0; k < steps; ++k) {
+    const double theta = (k + 0.5) / steps;
+    const double x = amplitude * std::cos(2 * kPi * (theta + offset));
+    const int v = (x < 0 ? -1 : 1) * (std::fabs(x) >= 1.0 ? 3 : 1);
+    const int q = static_cast<int>(theta * 8) & 7;
+    mean_i += v * cosine[q];
+    mean_q -= v * sine[q];
+  }
+  const double expected = std::hypot(mean_i, mean_q) / steps * 16368.0;
+
+  int dumps = 0;
+  for (const DumpEvent& dump : driver.model.dumps) {
+    const double prompt = std::hypot(dump.ip, dump.qp);
+    const double early = std::hypot(dump.ie, dump.qe), late = std::hypot(dump.il, dump.ql);
+    std::printf("noise-free dump %d: prompt %.0f early %.0f late %.0f, expected prompt %.0f\n", dumps, prompt, early, late,
+                expected);
+    check(std::fabs(prompt / expected - 1.0) < 0.03, "prompt %.0f against the expected %.0f", prompt, expected);
+    check(std::fabs(early / expected - 0.5) < 0.05 && std::fabs(late / expected - 0.5) < 0.05,
+          "early %.0f and late %.0f against half of %.0f", early, late, expected);
+    check(std::fabs(dump.ip) <= 16369 * 6 && std::fabs(dump.qp) <= 16369 * 6, "sums within 18 bits");
+    ++dumps;
+  }
+  check(dumps == 4, "%.0f dumps in the 4 ms after a start 4 samples past an epoch", dumps);
+}
+
+// twelve channels on one noise-free satellite, so every commit brings twelve bit entries at one sample
+struct Twelve {
+  Driver driver;
+  uint64_t start = 0;
+
+  Twelve() : driver(noise_free(-2100.0, 700.5, 55.0, 700 * kMs)) {
+    sacq::TrackSatellite s;
+    sacq::TrackConfig config;
+    s.prn = 5;
+    s.doppler = -2100.0;
+    s.code_phase = 700.5;
+    sacq::TrackSignal signal(config, {s}, 7);
+    start = signal.epoch_sample(0, 1) + 4;
+    const double chips = std::fmod(signal.code_phase(0, start), 1023.0);
+    driver.write(kFllGain, 0);
+    driver.write(kLockTime, 0x00640001);
+    driver.write(kPullInCfg, 0x000105DC);
+    driver.write(kMeasPeriod, 0);
+    driver.write(kStartG2, sacq::g2_initial_state(5));
+    driver.write(kStartSampleLo, static_cast<uint32_t>(start));
+    driver.write(kStartCode, static_cast<uint32_t>(std::llround(chips * 4294967296.0)));
+    driver.write(kStartCarrier, kIfStepReset + static_cast<uint32_t>(std::llround(-2100.0 * 4294967296.0 / kSampleRate)));
+    for (int channel = 0; channel < kChannels; ++channel) driver.write(kChCmd, 0x100 | channel);
+  }
+
+  // the commit sample of the next bit entries
+  uint64_t next_bits() {
+    driver.model.bits.clear();
+    while (driver.model.bits.empty()) driver.to(driver.model.count() + 1000);
+    return driver.model.bits.front().count;
+  }
+};
+
+void test_bit_fifo() {
+  Twelve twelve;
+  Driver& d = twelve.driver;
+  const uint64_t first = twelve.next_bits();
+  std::vector<BitPush> pushes(d.model.bits.begin(), d.model.bits.end());
+  check(pushes.size() == 12, "%.0f entries at the first bit commit", pushes.size());
+  bool order = true;
+  for (size_t k = 0; k < pushes.size(); ++k)
+    order = order && (pushes[k].entry & 0xf) == k && pushes[k].count == first && !pushes[k].dropped && (pushes[k].entry >> 16) == 0;
+  check(order, "entries of one commit sample enter in channel order with index 0");
+  check((d.read(kStatus) >> 16) == 12, "FIFO level %.0f after 12 entries", d.read(kStatus) >> 16);
+  check(!((d.read(kIrqStatus) >> kIrqFifoLevel) & 1), "FIFO_LEVEL set at level 12 with threshold 16", 0);
+  check(d.read(kBitData) == pushes[0].entry, "BIT_DATA shows the head entry");
+
+  // second commit: 24 entries, third fills 32 and drops channels 8 to 11
+  twelve.next_bits();
+  check((d.read(kStatus) >> 16) == 24, "FIFO level %.0f after 24 entries", d.read(kStatus) >> 16);
+  d.write(kIrqStatus, 0x1ff);
+  const uint64_t third = twelve.next_bits();
+  int dropped = 0;
+  bool highest = true;
+  for (const BitPush& push : d.model.bits) {
+    if (push.dropped) ++dropped;
+    highest = highest && push.dropped == ((push.entry & 0xf) >= 8);
+  }
+  check(dropped == 4 && highest, "%.0f entries dropped, highest channels first", dropped);
+  check((d.read(kFlags) >> kFlagFifoFull) & 1, "FLAGS.FIFO_FULL not set");
+  check(d.read(kFifoDrops) == 4, "FIFO_DROPS %.0f", d.read(kFifoDrops));
+  check(((d.read(kIrqStatus) >> kIrqFifoFull) & 1) && ((d.read(kIrqStatus) >> kIrqFifoLevel) & 1),
+        "FIFO_FULL and FIFO_LEVEL interrupts");
+  check(third - first == 40 * kMs || third - first == 40 * kMs + 1 || third - first + 1 == 40 * kMs,
+        "bits 20 ms apart (%.0f samples for two)", static_cast<double>(third - first));
+
+  // a pop in the cycle of the next commit sample acts first, so one entry of the full FIFO goes in
+  const uint64_t fourth = twelve.next_bits();
+  Twelve again;
+  Driver& e = again.driver;
+  e.to(fourth - 4);
+  e.write(kFifoDrops, 0);
+  e.to(fourth);
+  e.model.bits.clear();
+  e.model.write(e.model.count(), kBitPop, 0);
+  e.to(e.model.count() + 1);
+  int taken = 0;
+  for (const BitPush& push : e.model.bits) taken += push.dropped ? 0 : 1;
+  check(e.model.bits.size() == 12 && taken == 1 && !e.model.bits.front().dropped, "a pop at the commit lets %.0f entries in",
+        taken);
+  check(e.read(kFifoDrops) == 11, "FIFO_DROPS %.0f after the pop", e.read(kFifoDrops));
+
+  // pop of an empty FIFO
+  for (int k = 0; k < 40; ++k) e.write(kBitPop, 0);
+  check((e.read(kFlags) >> kFlagPopEmpty) & 1, "POP_EMPTY not set");
+  check(e.read(kBitData) == 0 && (e.read(kStatus) >> 16) == 0, "empty FIFO reads 0");
+}
+
+// same-cycle rules of starts, stops and ticks
+void test_same_cycle() {
+  const std::vector<uint8_t> codes = noise_free(800.0, 10.25, 50.0, 300 * kMs);
+  const uint64_t start_sample = 40000;
+
+  // a software start and a hit in one cycle
+  {
+    Driver d(codes);
+    d.to(100000);
+    d.write(kStartSampleLo, 200000);
+    d.write(kStartG2, 0x3ff);
+    d.model.write(d.model.count(), kChCmd, 0x100);
+    d.to(d.model.count() + 1);
+    d.model.hit(d.model.count(), Hit{7, 9, 100, 2, d.model.count() - 50});
+    d.to(d.model.count() + 2000);
+    check(d.model.starts.size() == 2, "%.0f starts", d.model.starts.size());
+    if (d.model.starts.size() == 2) {
+      check(d.model.starts[0].channel == 0 && d.model.starts[0].software, "software start takes channel 0");
+      check(d.model.starts[1].channel == 1 && !d.model.starts[1].software, "hit takes channel 1");
+    }
+    check((d.read(channel_address(1, kChSource)) >> 16) == ((7 << 8) | 9), "CH_SOURCE of the hit %x",
+          d.read(channel_address(1, kChSource)));
+  }
+
+  // a software start of a channel reserved by a hit is refused, and a stop of it has no effect
+  {
+    Driver d(codes);
+    d.to(1000000);
+    const uint64_t n = d.model.count();
+    const Hit old{7, 9, 100, 2, n - 1000000};
+    const uint64_t issue = Model::hit_issue(n, hit_start(old.start_count, old.code_phase, old.doppler, n, kIfStepReset).steps);
+    d.model.hit(n, old);
+    d.write(kStartSampleLo, static_cast<uint32_t>(n + 100000));
+    d.model.write(d.model.count(), kChCmd, 0x200);
+    d.to(d.model.count() + 2);
+    d.model.write(d.model.count(), kChCmd, 0x100);
+    d.to(d.model.count() + 2);
+    check(issue > d.model.count(), "the hit is still stepping");
+    check(d.model.starts.empty(), "no start before the hit's stepping ends");
+    check((d.read(kFlags) >> kFlagStartBusy) & 1, "START_BUSY not set");
+    check((d.read(kIrqStatus) >> kIrqStartError) & 1, "START_ERROR not set");
+    d.to(issue);
+    check((d.read(kStatus) & 1) == 0, "channel 0 idle in the start_valid cycle");
+    d.to(issue + 1);
+    check(d.model.starts.size() == 1 && d.model.starts[0].channel == 0 && !d.model.starts[0].software,
+          "the hit's start follows the stop");
+    check(d.read(kStatus) & 1, "channel 0 busy after the hit's start");
+  }
+
+  // a start at the margin and one sample late
+  {
+    Driver d(codes);
+    d.write(kStartSampleLo, static_cast<uint32_t>(d.model.count() + 3 + kStartMargin));
+    d.model.write(d.model.count(), kChCmd, 0x100);
+    d.to(d.model.count() + 3);
+    check(d.model.starts.size() == 1, "a start at exactly the margin is taken");
+    d.write(kStartSampleLo, static_cast<uint32_t>(d.model.count() + 2 + kStartMargin));
+    d.model.write(d.model.count(), kChCmd, 0x101);
+    d.to(d.model.count() + 3);
+    check(d.model.starts.size() == 1 && ((d.read(kFlags) >> kFlagStartLate) & 1), "a start one sample late is refused");
+    bool error = false;
+    d.model.write(d.model.count(), kChCmd, 0x10c, true, &error);
+    check(error, "CH_CMD of channel 12 gives PSLVERR");
+  }
+
+  // reference run: epochs and commits of channel 0
+  auto started = [&](Driver& d) {
+    d.write(kStartG2, sacq::g2_initial_state(5));
+    d.write(kStartSampleLo, start_sample);
+    d.write(kStartCarrier, kIfStepReset + static_cast<uint32_t>(std::llround(800.0 * 4294967296.0 / kSampleRate)));
+    d.write(kChCmd, 0x100);
+  };
+  Driver reference(codes);
+  started(reference);
+  reference.to(start_sample + 10 * kMs);
+  const uint64_t epoch = reference.model.dumps.at(3).epoch;
+  const uint64_t commit = reference.model.commits.at(3).sample;
+  const Result committed = reference.model.commits.at(3).result;
+  check(commit == epoch + kUpdateLag, "commit at E + UPDATE_LAG");
+
+  // stop at an epoch
+  {
+    Driver d(codes);
+    started(d);
+    d.to(epoch - 1);
+    d.model.write(d.model.count(), kChCmd, 0x200);
+    d.to(epoch + 1);
+    check(d.read(channel_address(0, kChStatus)) == (4u | (1u << 24)), "channel stopping, status %x",
+          d.read(channel_address(0, kChStatus)));
+    check(d.read(channel_address(0, kChEndLo)) == static_cast<uint32_t>(epoch), "CH_END at the stop");
+    d.to(epoch + kUpdateLag - 1);
+    check(d.read(kStatus) & 1, "busy one sample before N + UPDATE_LAG");
+    d.to(epoch + kUpdateLag);
+    check((d.read(kStatus) & 1) == 0, "idle at N + UPDATE_LAG");
+    d.to(epoch + 5 * kMs);
+    check(d.model.dumps.size() == 3, "stop at the epoch leaves %.0f dumps", d.model.dumps.size());
+  }
+
+  // stop at a commit sample
+  {
+    Driver d(codes);
+    started(d);
+    d.to(commit - 1);
+    d.model.write(d.model.count(), kChCmd, 0x200);
+    d.to(commit + kMs);
+    check(d.model.commits.size() == 3, "stop at the commit leaves %.0f commits", d.model.commits.size());
+    check(d.read(channel_address(0, kChEndLo)) == static_cast<uint32_t>(commit), "CH_END at the commit sample");
+  }
+
+  // ticks at a commit sample and at the start sample, one tick for a request at a periodic tick
+  {
+    Driver d(codes);
+    started(d);
+    d.write(kMeasPeriod, static_cast<uint32_t>(commit - d.model.count() - 1));
+    d.to(start_sample - 1);
+    d.model.write(d.model.count(), kCtrl, 1);
+    d.to(start_sample + 2);
+    check(d.read(kMeasCountLo) == start_sample, "tick at the start sample");
+    check(d.read(channel_address(0, kMeasChip)) == 0 && d.read(channel_address(0, kMeasPhase)) == 0 &&
+              d.read(channel_address(0, kMeasEpochs)) == 0 && d.read(channel_address(0, kMeasCodeFrac)) == 0,
+          "start values at the start tick");
+    check((d.read(channel_address(0, kMeasStatus)) & 3) == 2, "pull-in at the start tick");
+    const uint32_t ticks = d.read(kMeasTick);
+    d.to(commit - 1);
+    d.model.write(d.model.count(), kCtrl, 1);
+    d.to(commit + 1);
+    check(d.read(kMeasTick) == ticks + 1, "a request at a periodic tick makes one tick");
+    check(d.read(kMeasCountLo) == commit, "tick at the commit sample");
+    check(d.read(channel_address(0, kMeasCarrier)) == committed.carrier, "the tick sees the committed carrier");
+    check(d.read(channel_address(0, kMeasEpochs)) == 4, "MEAS_EPOCHS %.0f at the commit tick",
+          d.read(channel_address(0, kMeasEpochs)));
+
+    // W1C and a new event
+    d.write(kIrqStatus, 0x1ff);
+    check(d.read(kIrqStatus) == 0, "W1C clears");
+    d.write(kMeasPeriod, 100);
+    d.to(d.model.count() + 97);
+    const uint64_t tick = d.model.count() + 2;
+    d.to(tick - 1);
+    d.model.write(d.model.count(), kIrqStatus, 1u << kIrqMeas);
+    d.to(tick);
+    d.model.write(d.model.count(), kIrqStatus, 1u << kIrqMeas);
+    d.to(tick + 1);
+    check((d.read(kIrqStatus) >> kIrqMeas) & 1, "a W1C in the tick cycle leaves MEAS set");
+  }
+
+  // irq one cycle after the status and enable
+  {
+    Driver d(codes);
+    d.write(kIrqEnable, 1u << kIrqStartError);
+    d.write(kStartSampleLo, 0);
+    const uint64_t n = d.model.count();
+    d.model.write(n, kChCmd, 0x100);
+    d.to(n + 2);
+    check(!d.model.irq(), "irq low in the cycle after the refusal");
+    d.to(n + 3);
+    check(d.model.irq(), "irq high two cycles after the refused start");
+    d.model.write(d.model.count(), kIrqStatus, 1u << kIrqStartError);
+    d.to(d.model.count() + 1);
+    check(d.model.irq(), "irq still high the cycle after the clear");
+    d.to(d.model.count() + 1);
+    check(!d.model.irq(), "irq low after the clear");
+  }
+}
+
+// hits: checks, drops and the start they make
+void test_hits() {
+  Driver d(noise_free(500.0, 3.0, 50.0, 4 * kMs));
+  d.to(100000);
+  d.write(kHitAge, 50000);
+  const uint64_t n = d.model.count();
+  d.model.hit(n, Hit{33, 1, 0, 0, n - 10});
+  d.to(n + 2);
+  d.model.hit(d.model.count(), Hit{1, 2, 0, 0, d.model.count() + 1});
+  d.to(d.model.count() + 2);
+  d.model.hit(d.model.count(), Hit{1, 3, 0, 0, d.model.count() - 50001});
+  d.to(d.model.count() + 2);
+  check(d.read(kFlags) == 0xe, "FLAGS %x after BAD_PRN, AHEAD and TOO_OLD", d.read(kFlags));
+  check(d.read(kDropCounts) == 0x01010100u, "DROP_COUNTS %x", d.read(kDropCounts));
+  d.write(kDropCounts, 0);
+  check(d.read(kDropCounts) == 0, "DROP_COUNTS clears");
+
+  for (int k = 0; k < 13; ++k) {
+    const uint64_t at = d.model.count();
+    d.model.hit(at, Hit{static_cast<uint8_t>(k + 1), static_cast<uint8_t>(k), static_cast<uint16_t>(100 * k), static_cast<int16_t>(k - 6), at - 1000});
+    d.to(at + 1200);
+  }
+  check(d.model.starts.size() == 12, "%.0f starts from 13 hits", d.model.starts.size());
+  check((d.read(kFlags) >> kFlagNoChannel) & 1, "NO_CHANNEL after the thirteenth hit");
+  check((d.read(kStatus) & 0xfff) == 0xfff, "all channels busy");
+  bool fields = true;
+  for (const StartEvent& start : d.model.starts) {
+    const int k = start.channel;
+    fields = fields && start.g2 == sacq::g2_initial_state(k + 1) && start.carrier == kIfStepReset + 65600u * (k - 6);
+    fields = fields && d.read(channel_address(k, kChStartLo)) == static_cast<uint32_t>(start.start_sample);
+  }
+  check(fields, "hit starts carry the PRN's G2 state, the carrier step and the start sample");
+}
+
+// the DPI loop functions against the model's dumps of a tracked noisy signal, channel by channel
+void test_dpi() {
+  sacq::TrackConfig config;
+  std::vector<sacq::TrackSatellite> satellites;
+  for (int k = 0; k < 3; ++k) {
+    sacq::TrackSatellite s;
+    s.prn = 3 + 7 * k;
+    s.cn0 = 38.0 + 3 * k;
+    s.doppler = -1500.0 + 1300.0 * k;
+    s.code_phase = 200.0 + 250.0 * k;
+    satellites.push_back(s);
+  }
+  sacq::TrackSignal signal(config, satellites, 11);
+  std::vector<uint8_t> codes(1200 * kMs);
+  signal.generate(0, codes.size(), codes.data());
+  Driver d(codes);
+  d.write(kLockTime, 0x00640014);
+  d.write(kPullInCfg, 0x000205DC);
+  d.write(kCn0Cfg, 0xFFF00004);
+  std::vector<uint32_t> doppler_steps;
+  for (int k = 0; k < 3; ++k) {
+    const uint64_t start = signal.epoch_sample(k, 2 + k) + 4;
+    const double chips = std::fmod(signal.code_phase(k, start), 1023.0);
+    const uint32_t step = static_cast<uint32_t>(std::llround((satellites[k].doppler + 40.0 * k) * 4294967296.0 / kSampleRate));
+    d.write(kStartG2, sacq::g2_initial_state(satellites[k].prn));
+    d.write(kStartSampleLo, static_cast<uint32_t>(start));
+    d.write(kStartCode, static_cast<uint32_t>(std::llround(chips * 4294967296.0)));
+    d.write(kStartCarrier, kIfStepReset + step);
+    d.write(kChCmd, 0x100 | (2 * k));
+    doppler_steps.push_back(step);
+  }
+  d.to(1200 * kMs);
+  for (int k = 0; k < 3; ++k) trk_loop_seed(2 * k, doppler_steps[k]);
+
+  int mismatches = 0, dumps = 0, tracked = 0, bits = 0;
+  int per_channel[kChannels] = {};
+  for (size_t i = 0; i < d.model.dumps.size(); ++i) {
+    const DumpEvent& dump = d.model.dumps[i];
+    const Result& expected = d.model.results[i];
+    unsigned carrier = 0, code = 0;
+    int track, lock, sync, position, cn0, loss, valid, bit, index;
+    const int generation = trk_loop_dump(dump.channel, kIfStepReset, kPllPullInReset, kPllTrackReset, kFllGainReset,
+                                         kDllGainReset, kLockCfgReset, 0x00640014, 0x000205DC, 0xFFF00004, dump.generation,
+                                         dump.ms, dump.ie, dump.qe, dump.ip, dump.qp, dump.il, dump.ql, &carrier, &code,
+                                         &track, &lock, &sync, &position, &cn0, &loss, &valid, &bit, &index);
+    const bool same = generation == expected.generation && carrier == expected.carrier && code == expected.code &&
+                      track == expected.track && lock == expected.phase_lock && sync == expected.bit_sync &&
+                      position == expected.bit_position && cn0 == expected.cn0 && loss == expected.loss &&
+                      valid == expected.bit_valid && (!valid || (bit == expected.bit && index == expected.bit_index));
+    if (!same) ++mismatches;
+    ++dumps;
+    ++per_channel[dump.channel];
+    tracked += track;
+    bits += valid;
+  }
+  std::printf("dpi: %d dumps (%d, %d, %d), %d in track, %d bits, %d mismatches\n", dumps, per_channel[0], per_channel[2],
+              per_channel[4], tracked, bits, mismatches);
+  check(dumps > 1500 && tracked > 500 && bits > 10, "dpi run too short: %.0f dumps %.0f in track %.0f bits", dumps, tracked, bits);
+  check(mismatches == 0, "%.0f DPI loop results differ from the model", mismatches);
+  check(trk_loop_seed(12, 0) < 0, "a channel out of range is refused");
+  check(trk_vector_angle(100, 100) == vectoring(100, 100).angle && trk_divide(-3, 7) == divide(-3, 7), "DPI steps");
+}
+
+// twelve channels for one simulated second, without the signal generation
+void test_speed() {
+  std::mt19937_64 random(4);
+  std::vector<uint8_t> codes(16368000);
+  for (uint8_t& code : codes) code = static_cast<uint8_t>(random() & 3);
+  Driver d(codes);
+  d.write(kStartSampleLo, 20000);
+  d.write(kPullInCfg, 0x0008FFFF);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    d.write(kStartG2, static_cast<uint32_t>(prn_g2_state(channel + 1)));
+    d.write(kChCmd, 0x100 | channel);
+  }
+  d.to(20000);
+  d.model.record = false;
+  const std::clock_t begin = std::clock();
+  d.to(20000 + 16368000);
+  const double seconds = static_cast<double>(std::clock() - begin) / CLOCKS_PER_SEC;
+  std::printf("speed: 12 channels, 1 simulated second in %.2f s of CPU time\n", seconds);
+  check((d.read(kStatus) & 0xfff) == 0xfff, "all channels still running");
+  check(seconds <= 2.0, "one simulated second took %.2f s, above 2 s", seconds);
+}
+
+}  // namespace
+
+int main() {
+  test_vectoring();
+  test_scale();
+  test_log();
+  test_prn_table();
+  test_handoff_arithmetic();
+  test_correlation();
+  test_bit_fifo();
+  test_same_cycle();
+  test_hits();
+  test_speed();
+  test_dpi();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
