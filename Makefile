@@ -26,7 +26,7 @@ list_paths = $(shell sed -e 's://.*$$::' -e 's:#.*$$::' $(1) 2>/dev/null)
 MODEL_FILES := $(call list_paths,$(MODEL_LIST))
 MACROS := $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(MODEL_FILES) /dev/null)
 
-.PHONY: help lint elab test synth sim sim-build sim-check sim-verilator sim-build-verilator coverage formal mutants pnr tools-check clean detection thresholds FORCE
+.PHONY: help lint elab test synth sim sim-build sim-check sim-verilator sim-build-verilator coverage formal mutants pnr tools-check clean detection thresholds tracking FORCE
 
 help:
 	@echo "make lint        Verilator and slang on each build and the checkers"
@@ -35,6 +35,7 @@ help:
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
 	@echo "make pnr         each build placed and routed at both corners and proved against its RTL, in $(BUILD_DIR)/pnr"
 	@echo "make detection   200-trial detection and false-alarm runs on the reference model"
+	@echo "make tracking    tracking targets on the tracking model (about 20 minutes)"
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
 	@echo "make throughput  cycles per PRN over a 32-job queue in both builds"
 	@echo "make power       clock enables when idle and during a job in both builds"
@@ -187,6 +188,16 @@ MODEL_TOOL := $(PYTHON) dv/py/sacq_tools.py sacq_model
 
 detection:
 	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm
+
+# tracking targets on the tracking model, seeds 80,000 and up (about 20 minutes, four processes)
+TRK_TRIALS := $(PYTHON) dv/py/sacq_tools.py trk_trials
+TRK_SUITES := bits:84000 pullin:80000 cn0:85000 track30:81000 track40:82000 code35:83000 loss:86000
+
+tracking:
+	@mkdir -p $(BUILD_DIR)/tracking
+	@status=0; printf '%s\n' $(TRK_SUITES) | xargs -P 4 -I{} sh -c \
+		'suite=$${1%%:*}; seed=$${1##*:}; $(TRK_TRIALS) $$suite --seed $$seed --check > $(BUILD_DIR)/tracking/$$suite.log 2>&1' _ {} || status=1; \
+		cat $(addprefix $(BUILD_DIR)/tracking/,$(addsuffix .log,$(foreach s,$(TRK_SUITES),$(firstword $(subst :, ,$(s)))))); exit $$status
 
 # cycle counts of the 32-job queue in both builds, too long for make test
 .PHONY: throughput power

@@ -1,0 +1,526 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "sacq_track_signal.h"
+#include "sacq_trk_model.h"
+
+using namespace sacq::trk;
+using sacq::Random;
+using sacq::TrackConfig;
+using sacq::TrackSatellite;
+using sacq::TrackSignal;
+
+namespace {
+
+constexpr double kSampleRate = 16.368e6;
+constexpr double kStepPerHz = 4294967296.0 / kSampleRate;
+constexpr uint64_t kMs = 16368;
+constexpr size_t kChunk = 32768;
+constexpr uint64_t kHitFirst = 400000;
+constexpr int kPrns[kChannels] = {1, 3, 6, 9, 12, 14, 17, 19, 22, 25, 28, 31};
+
+// defaults chosen on seeds 70,000 to 79,999 in place of the reset values, applied before any --reg
+constexpr std::pair<uint32_t, uint32_t> kChosenDefaults[] = {
+    {kPllPullIn, 0xFFFF5F53u},
+    {kFllGain, 0x00001000u},
+    {kLockCfg, 0x00043360u},
+    {kLockTime, 0x0064001Eu},
+};
+
+struct Options {
+  std::string suite;
+  bool reset_values = false;
+  uint64_t seed = 80000;
+  int count = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> registers;
+  bool check = false;
+  bool verbose = false;
+};
+
+// a software start carries the given errors, a hit gets those of the acquisition engine's units
+struct Plan {
+  TrackSatellite satellite;
+  bool software = false;
+  double code_error_samples = 0.0;
+  double doppler_error = 0.0;
+};
+
+struct ChannelLog {
+  uint64_t start_sample = 0;
+  int64_t lock_sample = -1;
+  int64_t loss_sample = -1;
+  int64_t sync_sample = -1;
+  int position = -1;
+  int expected_position = -1;
+  int polarity = 0;
+  int bit_count = 0;
+  int bit_errors = 0;
+  int index_errors = 0;
+  int dropped = 0;
+  long last_index = -1;
+  std::vector<std::pair<uint64_t, double>> code_errors;
+  std::vector<std::pair<uint64_t, double>> cn0;
+};
+
+class Bench {
+ public:
+  Bench(const Options& options, const std::vector<Plan>& plans, uint64_t seed)
+      : options_(options), plans_(plans), signal_(TrackConfig{}, satellites(plans), seed), logs_(plans.size()) {
+    buffer_.resize(kChunk);
+    model_.record = true;
+  }
+
+  static std::vector<TrackSatellite> satellites(const std::vector<Plan>& plans) {
+    std::vector<TrackSatellite> list;
+    for (const Plan& plan : plans) list.push_back(plan.satellite);
+    return list;
+  }
+
+  void advance_to(uint64_t target) {
+    while (model_.count() < target) {
+      const size_t length = static_cast<size_t>(std::min<uint64_t>(kChunk, target - model_.count()));
+      signal_.generate(model_.count(), length, buffer_.data());
+      model_.run(buffer_.data(), length);
+      observe();
+    }
+  }
+
+  void advance_plain(uint64_t samples) {
+    signal_.generate(model_.count(), static_cast<size_t>(samples), buffer_.data());
+    model_.run(buffer_.data(), static_cast<size_t>(samples));
+  }
+
+  void write(uint32_t address, uint32_t data) {
+    model_.write(model_.count(), address, data);
+    advance_to(model_.count() + 2);
+  }
+
+  uint32_t read(uint32_t address) {
+    const uint32_t value = model_.read(model_.count(), address);
+    advance_to(model_.count() + 2);
+    return value;
+  }
+
+  void configure() {
+    if (!options_.reset_values)
+      for (const auto& entry : kChosenDefaults) write(entry.first, entry.second);
+    for (const auto& entry : options_.registers) write(entry.first, entry.second);
+  }
+
+  void start();
+  void observe();
+
+  const std::vector<ChannelLog>& logs() const { return logs_; }
+  const TrackSignal& signal() const { return signal_; }
+  uint64_t count() const { return model_.count(); }
+
+ private:
+  const Options& options_;
+  std::vector<Plan> plans_;
+  TrackSignal signal_;
+  Model model_;
+  std::vector<uint8_t> buffer_;
+  std::vector<ChannelLog> logs_;
+  bool observing_ = false;
+};
+
+double wrap_chips(double value) {
+  value = std::fmod(value, 1023.0);
+  if (value >= 511.5) value -= 1023.0;
+  if (value < -511.5) value += 1023.0;
+  return value;
+}
+
+void Bench::start() {
+  const uint32_t if_step = model_.read(model_.count(), kIfStep);
+  for (size_t index = 0; index < plans_.size(); ++index) {
+    const Plan& plan = plans_[index];
+    const int channel = static_cast<int>(index);
+    const uint16_t g2 = sacq::g2_initial_state(plan.satellite.prn);
+    uint64_t start_sample = 0;
+    if (plan.software) {
+      // start 4 samples past an epoch, so the replica stays inside chip 0 for any code error
+      const uint64_t first = 20000 + 2000 * index;
+      const long epoch = signal_.epoch(channel, first) + 1;
+      start_sample = signal_.epoch_sample(channel, epoch) + 4;
+      const double chips = wrap_chips(signal_.code_phase(channel, start_sample)) + plan.code_error_samples / 16.0;
+      const double doppler = signal_.doppler(channel, start_sample) + plan.doppler_error;
+      const int64_t step = std::llround(doppler * kStepPerHz);
+      write(kStartG2, g2);
+      write(kStartSampleLo, static_cast<uint32_t>(start_sample));
+      write(kStartSampleHi, static_cast<uint32_t>(start_sample >> 32));
+      write(kStartCode, static_cast<uint32_t>(std::llround(chips * 4294967296.0)));
+      write(kStartCarrier, if_step + static_cast<uint32_t>(step));
+      write(kChCmd, static_cast<uint32_t>(channel) | (1u << 8));
+    } else {
+      // the snapshot began 10 ms before the hit is taken
+      advance_to(std::max<uint64_t>(model_.count(), kHitFirst + 1200 * index));
+      const uint64_t snapshot = model_.count() - 10 * kMs;
+      const long epoch = signal_.epoch(channel, snapshot) + 1;
+      uint64_t code_phase = signal_.epoch_sample(channel, epoch) - snapshot;
+      if (code_phase >= kMs) code_phase -= kMs;
+      Hit hit{static_cast<uint8_t>(plan.satellite.prn), static_cast<uint8_t>(index), static_cast<uint16_t>(code_phase),
+              static_cast<int16_t>(std::lround(signal_.doppler(channel, snapshot) / 250.0)), snapshot};
+      const uint64_t taken = model_.count();
+      model_.hit(taken, hit);
+      start_sample = hit_start(snapshot, hit.code_phase, hit.doppler, taken, if_step).start_sample;
+      advance_to(model_.count() + 1);
+    }
+    logs_[index].start_sample = start_sample;
+
+    // the channel's period 0 is the harness period around its middle
+    const long first_period = signal_.epoch(channel, start_sample + kMs / 2);
+    logs_[index].expected_position =
+        static_cast<int>(((plan.satellite.bit_epoch_offset - first_period) % 20 + 20) % 20);
+  }
+  observing_ = true;
+}
+
+void Bench::observe() {
+  Model& m = model_;
+  m.dumps.clear();
+  m.results.clear();
+  m.starts.clear();
+  if (!observing_) {
+    m.commits.clear();
+    m.bits.clear();
+    m.ticks.clear();
+    return;
+  }
+
+  for (const CommitEvent& commit : m.commits) {
+    ChannelLog& log = logs_[commit.channel];
+    if (commit.result.track && log.lock_sample < 0) log.lock_sample = static_cast<int64_t>(commit.sample);
+    if (commit.result.loss && log.loss_sample < 0) log.loss_sample = static_cast<int64_t>(commit.sample);
+    if (commit.result.bit_sync && log.sync_sample < 0) {
+      log.sync_sample = static_cast<int64_t>(commit.sample);
+      log.position = commit.result.bit_position;
+    }
+  }
+  m.commits.clear();
+
+  for (const BitPush& push : m.bits) {
+    const int channel = static_cast<int>(push.entry & 0xf);
+    ChannelLog& log = logs_[channel];
+    if (push.dropped) ++log.dropped;
+    const long index = static_cast<long>(push.entry >> 16);
+    if (log.last_index >= 0 && index != ((log.last_index + 1) & 0xffff)) ++log.index_errors;
+    log.last_index = index;
+
+    // the bit's last period ends at the epoch UPDATE_LAG before its commit
+    const uint64_t epoch = push.count - kUpdateLag;
+    const int truth = signal_.bit(channel, epoch - kMs / 2) < 0 ? 1 : 0;
+    const int value = (push.entry >> 4) & 1;
+    if (log.polarity == 0) log.polarity = value == truth ? 1 : -1;
+    if ((value == truth) != (log.polarity == 1)) ++log.bit_errors;
+    ++log.bit_count;
+  }
+  m.bits.clear();
+
+  // the bit FIFO is emptied as software would
+  while ((m.read(m.count(), kStatus) >> 16) & 0x3f) {
+    m.write(m.count(), kBitPop, 0);
+    advance_plain(2);
+  }
+
+  if (!m.ticks.empty()) {
+    const uint64_t tick = m.ticks.back().count;
+    m.ticks.clear();
+    for (size_t index = 0; index < plans_.size(); ++index) {
+      const int channel = static_cast<int>(index);
+      const uint32_t status = m.read(m.count(), channel_address(channel, kMeasStatus));
+      if ((status & 3) < 2) continue;
+      const uint32_t chip = m.read(m.count(), channel_address(channel, kMeasChip));
+      const uint32_t frac = m.read(m.count(), channel_address(channel, kMeasCodeFrac));
+      const double replica = chip + frac / 4294967296.0;
+      logs_[index].code_errors.push_back({tick, wrap_chips(replica - signal_.code_phase(channel, tick))});
+      logs_[index].cn0.push_back({tick, ((status >> 16) & 0xff) / 4.0});
+    }
+  }
+}
+
+// trials
+struct Figure {
+  std::string name;
+  double value;
+  std::string target;
+  bool pass;
+};
+
+std::vector<Figure> figures;
+
+void report(const std::string& name, double value, const std::string& target, bool pass) {
+  figures.push_back({name, value, target, pass});
+  std::printf("%-44s %10.4f  target %-14s %s\n", name.c_str(), value, target.c_str(), pass ? "met" : "MISSED");
+}
+
+TrackSatellite satellite(Random& random, int prn, double cn0, double rate = 0.0) {
+  TrackSatellite s;
+  s.prn = prn;
+  s.cn0 = cn0;
+  s.doppler = -4000.0 + 8000.0 * random.uniform();
+  s.doppler_rate = rate;
+  s.code_phase = 1023.0 * random.uniform();
+  s.carrier_phase = random.uniform();
+  s.bit_epoch_offset = static_cast<int>(20 * random.uniform()) % 20;
+  return s;
+}
+
+// runs of up to twelve channels, one satellite each, until trials are done
+template <typename Make, typename Judge>
+void runs(const Options& options, int trials, uint64_t length, Make make, Judge judge) {
+  for (int first = 0, run = 0; first < trials; first += kChannels, ++run) {
+    const int size = std::min(kChannels, trials - first);
+    Random random(options.seed * 1000003ULL + run);
+    std::vector<Plan> plans;
+    for (int index = 0; index < size; ++index) plans.push_back(make(random, index));
+    Bench bench(options, plans, options.seed + static_cast<uint64_t>(run));
+    bench.configure();
+    bench.start();
+    uint64_t end = 0;
+    for (const ChannelLog& log : bench.logs()) end = std::max(end, log.start_sample + length);
+    bench.advance_to(end);
+    for (int index = 0; index < size; ++index) judge(bench, index, plans[index]);
+    if (options.verbose) std::fprintf(stderr, "run %d seed %llu done\n", run, static_cast<unsigned long long>(options.seed + run));
+  }
+}
+
+double ms_since(int64_t sample, uint64_t origin) { return (static_cast<double>(sample) - static_cast<double>(origin)) / kMs; }
+
+void pull_in(const Options& options) {
+  const int trials = options.count ? options.count : 200;
+  int locked = 0;
+  std::vector<double> times;
+  runs(options, trials, 600 * kMs,
+       [](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], 35.0);
+         plan.software = true;
+         plan.code_error_samples = -3.0 + 6.0 * random.uniform();
+         plan.doppler_error = -250.0 + 500.0 * random.uniform();
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         const double time = log.lock_sample < 0 ? 1e9 : ms_since(log.lock_sample, log.start_sample);
+         if (time <= 500.0) ++locked;
+         times.push_back(time);
+         if (options.verbose)
+           std::printf("pull-in prn %d code error %.2f doppler error %.1f: lock %.0f ms loss %.0f ms\n", plan.satellite.prn,
+                       plan.code_error_samples, plan.doppler_error, time,
+                       log.loss_sample < 0 ? -1.0 : ms_since(log.loss_sample, log.start_sample));
+       });
+  std::sort(times.begin(), times.end());
+  std::printf("pull-in: %d of %d locked within 500 ms, median %.0f ms, 95th percentile %.0f ms\n", locked, trials,
+              times[times.size() / 2], times[std::min(times.size() - 1, static_cast<size_t>(0.95 * times.size()))]);
+  report("pull-in: locked within 500 ms (%)", 100.0 * locked / trials, ">= 95", locked >= 0.95 * trials);
+}
+
+// lock kept for the 10 s after lock at the given C/N0 and Doppler rate
+void hold(const Options& options, double cn0, double rate, const char* name) {
+  const int trials = options.count ? options.count : 24;
+  int kept = 0;
+  runs(options, trials, 11000 * kMs,
+       [&](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], cn0, random.uniform() < 0.5 ? -rate : rate);
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         const bool ok = log.lock_sample >= 0 && log.loss_sample < 0 &&
+                         bench.count() >= static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
+         if (ok) ++kept;
+         if (options.verbose)
+           std::printf("%s prn %d: lock %.0f ms loss %.0f ms\n", name, plan.satellite.prn,
+                       log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
+                       log.loss_sample < 0 ? -1.0 : ms_since(log.loss_sample, log.start_sample));
+       });
+  report(std::string(name) + ": lock kept 10 s (trials)", kept, "all " + std::to_string(trials), kept == trials);
+}
+
+void code_error(const Options& options) {
+  const int trials = options.count ? options.count : 24;
+  int kept = 0;
+  double sum = 0.0;
+  long samples = 0;
+  runs(options, trials, 11000 * kMs,
+       [](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], 35.0);
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan&) {
+         const ChannelLog& log = bench.logs()[index];
+         if (log.lock_sample >= 0 && log.loss_sample < 0) ++kept;
+         for (const auto& entry : log.code_errors) {
+           if (log.lock_sample < 0 || entry.first < static_cast<uint64_t>(log.lock_sample) + 1000 * kMs) continue;
+           sum += entry.second * entry.second;
+           ++samples;
+         }
+       });
+  const double rms = samples ? std::sqrt(sum / samples) : 1e9;
+  std::printf("35 dB-Hz: %ld code error samples from 1 s after lock\n", samples);
+  report("35 dB-Hz: RMS code error (chip)", rms, "<= 0.05", samples > 0 && rms <= 0.05);
+  report("35 dB-Hz: no loss in 10 s (trials)", kept, "all " + std::to_string(trials), kept == trials);
+}
+
+void bits(const Options& options) {
+  const int trials = options.count ? options.count : 200;
+  int synced = 0, wrong = 0, late = 0;
+  long total = 0, errors = 0, index_errors = 0, dropped = 0;
+  runs(options, trials, 2500 * kMs,
+       [](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], 35.0);
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         const bool in_time = log.sync_sample >= 0 && ms_since(log.sync_sample, log.start_sample) <= 2000.0;
+         const bool right = log.position == log.expected_position;
+         if (in_time && right) ++synced;
+         if (log.sync_sample >= 0 && !right) ++wrong;
+         if (log.sync_sample < 0 || !in_time) ++late;
+         total += log.bit_count;
+         errors += log.bit_errors;
+         index_errors += log.index_errors;
+         dropped += log.dropped;
+         if (options.verbose)
+           std::printf("bits prn %d: sync %.0f ms position %d expected %d, %d bits %d errors\n", plan.satellite.prn,
+                       log.sync_sample < 0 ? -1.0 : ms_since(log.sync_sample, log.start_sample), log.position,
+                       log.expected_position, log.bit_count, log.bit_errors);
+       });
+  std::printf("bits: %d wrong millisecond, %d without sync within 2 s, %ld index gaps, %ld dropped entries\n", wrong, late,
+              index_errors, dropped);
+  report("bits: sync right within 2 s (%)", 100.0 * synced / trials, ">= 99", synced >= 0.99 * trials);
+  report("bits: bit errors", errors, "0 in >= 1500", total >= 1500 && errors == 0 && index_errors == 0);
+  report("bits: bits checked", total, ">= 1500", total >= 1500);
+}
+
+void cn0(const Options& options) {
+  const int per_level = options.count ? options.count : 12;
+  double worst = 0.0;
+  bool all = true;
+  for (int level = 30; level <= 45; ++level) {
+    Options level_options = options;
+    level_options.seed = options.seed + 100 * (level - 30);
+    double sum = 0.0;
+    int channels = 0;
+    runs(level_options, per_level, 3000 * kMs,
+         [&](Random& random, int index) {
+           Plan plan;
+           plan.satellite = satellite(random, kPrns[index], level);
+           return plan;
+         },
+         [&](Bench& bench, int index, const Plan&) {
+           const ChannelLog& log = bench.logs()[index];
+           double total = 0.0;
+           int ticks = 0;
+           for (const auto& entry : log.cn0) {
+             if (entry.first < log.start_sample + 2000 * kMs || entry.first >= log.start_sample + 3000 * kMs) continue;
+             total += entry.second;
+             ++ticks;
+           }
+           const double mean = ticks ? total / ticks : 0.0;
+           const double error = ticks >= 9 ? std::fabs(mean - level) : 99.0;
+           worst = std::max(worst, error);
+           if (error > 1.0) all = false;
+           sum += mean;
+           ++channels;
+           (void)bench;
+         });
+    std::printf("cn0 %d dB-Hz: mean estimate %.2f dB-Hz over %d channels\n", level, sum / channels, channels);
+  }
+  report("C/N0: worst error of a 1 s mean (dB)", worst, "<= 1", all);
+}
+
+void loss(const Options& options) {
+  const int trials = options.count ? options.count : 24;
+  int in_time = 0;
+  double worst = 0.0;
+  runs(options, trials, 2000 * kMs,
+       [](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], 35.0);
+         plan.satellite.off_sample = kHitFirst + (1200 + 37 * index) * kMs;
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, plan.satellite.off_sample);
+         if (log.lock_sample >= 0 && delay >= 0.0 && delay <= 200.0) ++in_time;
+         worst = std::max(worst, delay);
+         if (options.verbose) std::printf("loss prn %d: reported %.0f ms after the switch-off\n", plan.satellite.prn, delay);
+         (void)bench;
+       });
+  report("loss: reported within 200 ms (%)", 100.0 * in_time / trials, "100", in_time == trials);
+  report("loss: slowest report (ms)", worst, "<= 200", worst <= 200.0);
+}
+
+uint32_t parse_number(const char* text) { return static_cast<uint32_t>(std::strtoul(text, nullptr, 0)); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg == "--seed" && i + 1 < argc) {
+      options.seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (arg == "--count" && i + 1 < argc) {
+      options.count = std::atoi(argv[++i]);
+    } else if (arg == "--reg" && i + 1 < argc) {
+      const char* text = argv[++i];
+      const char* equals = std::strchr(text, '=');
+      if (!equals) {
+        std::fprintf(stderr, "--reg wants ADDRESS=VALUE\n");
+        return 2;
+      }
+      options.registers.push_back({parse_number(text), parse_number(equals + 1)});
+    } else if (arg == "--reset-values") {
+      options.reset_values = true;
+    } else if (arg == "--check") {
+      options.check = true;
+    } else if (arg == "--verbose") {
+      options.verbose = true;
+    } else if (options.suite.empty() && arg[0] != '-') {
+      options.suite = arg;
+    } else {
+      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
+      return 2;
+    }
+  }
+
+  std::printf("suite %s seed %llu\n", options.suite.c_str(), static_cast<unsigned long long>(options.seed));
+  if (options.suite == "pullin")
+    pull_in(options);
+  else if (options.suite == "track30")
+    hold(options, 30.0, 0.0, "30 dB-Hz");
+  else if (options.suite == "track40")
+    hold(options, 40.0, 50.0, "40 dB-Hz 50 Hz/s");
+  else if (options.suite == "code35")
+    code_error(options);
+  else if (options.suite == "bits")
+    bits(options);
+  else if (options.suite == "cn0")
+    cn0(options);
+  else if (options.suite == "loss")
+    loss(options);
+  else {
+    std::fprintf(stderr, "usage: trk_trials {pullin,track30,track40,code35,bits,cn0,loss} [--seed N] [--count N] "
+                         "[--reg ADDRESS=VALUE] [--reset-values] [--check] [--verbose]\n");
+    return 2;
+  }
+
+  bool pass = true;
+  for (const Figure& figure : figures) pass = pass && figure.pass;
+  std::printf("%s: %s\n", options.suite.c_str(), pass ? "all targets met" : "targets missed");
+  return options.check && !pass ? 1 : 0;
+}
