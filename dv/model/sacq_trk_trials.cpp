@@ -27,15 +27,18 @@ constexpr int kPrns[kChannels] = {1, 3, 6, 9, 12, 14, 17, 19, 22, 25, 28, 31};
 
 // defaults chosen on seeds 70,000 to 79,999 in place of the reset values, applied before any --reg
 constexpr std::pair<uint32_t, uint32_t> kChosenDefaults[] = {
-    {kPllPullIn, 0xFFFF5F53u},
+    {kPllPullIn, 0xFFFF7F1Au},
+    {kPllTrack, 0xFFFF7F1Au},
     {kFllGain, 0x00001000u},
-    {kLockCfg, 0x00043360u},
-    {kLockTime, 0x0064001Eu},
+    {kLockCfg, 0x00044458u},
+    {kLockTime, 0x0028001Eu},
+    {kCn0Cfg, 0x01400007u},
 };
 
 struct Options {
   std::string suite;
   bool reset_values = false;
+  int length_ms = 0;
   uint64_t seed = 80000;
   int count = 0;
   std::vector<std::pair<uint32_t, uint32_t>> registers;
@@ -284,7 +287,8 @@ void runs(const Options& options, int trials, uint64_t length, Make make, Judge 
     bench.configure();
     bench.start();
     uint64_t end = 0;
-    for (const ChannelLog& log : bench.logs()) end = std::max(end, log.start_sample + length);
+    const uint64_t run_length = options.length_ms ? static_cast<uint64_t>(options.length_ms) * kMs : length;
+    for (const ChannelLog& log : bench.logs()) end = std::max(end, log.start_sample + run_length);
     bench.advance_to(end);
     for (int index = 0; index < size; ++index) judge(bench, index, plans[index]);
     if (options.verbose) std::fprintf(stderr, "run %d seed %llu done\n", run, static_cast<unsigned long long>(options.seed + run));
@@ -325,7 +329,7 @@ void pull_in(const Options& options) {
 // lock kept for the 10 s after lock at the given C/N0 and Doppler rate
 void hold(const Options& options, double cn0, double rate, const char* name) {
   const int trials = options.count ? options.count : 24;
-  int kept = 0;
+  int kept = 0, locked = 0;
   runs(options, trials, 11000 * kMs,
        [&](Random& random, int index) {
          Plan plan;
@@ -337,11 +341,13 @@ void hold(const Options& options, double cn0, double rate, const char* name) {
          const bool ok = log.lock_sample >= 0 && log.loss_sample < 0 &&
                          bench.count() >= static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
          if (ok) ++kept;
+         if (log.lock_sample >= 0) ++locked;
          if (options.verbose)
            std::printf("%s prn %d: lock %.0f ms loss %.0f ms\n", name, plan.satellite.prn,
                        log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
                        log.loss_sample < 0 ? -1.0 : ms_since(log.loss_sample, log.start_sample));
        });
+  std::printf("%s: %d of %d locked after a hit\n", name, locked, trials);
   report(std::string(name) + ": lock kept 10 s (trials)", kept, "all " + std::to_string(trials), kept == trials);
 }
 
@@ -407,12 +413,12 @@ void bits(const Options& options) {
 void cn0(const Options& options) {
   const int per_level = options.count ? options.count : 12;
   double worst = 0.0;
-  bool all = true;
+  int failures = 0, total = 0;
   for (int level = 30; level <= 45; ++level) {
     Options level_options = options;
     level_options.seed = options.seed + 100 * (level - 30);
-    double sum = 0.0;
-    int channels = 0;
+    double sum = 0.0, level_worst = 0.0;
+    int tracking = 0;
     runs(level_options, per_level, 3000 * kMs,
          [&](Random& random, int index) {
            Plan plan;
@@ -421,29 +427,35 @@ void cn0(const Options& options) {
          },
          [&](Bench& bench, int index, const Plan&) {
            const ChannelLog& log = bench.logs()[index];
-           double total = 0.0;
+           double estimates = 0.0;
            int ticks = 0;
            for (const auto& entry : log.cn0) {
              if (entry.first < log.start_sample + 2000 * kMs || entry.first >= log.start_sample + 3000 * kMs) continue;
-             total += entry.second;
+             estimates += entry.second;
              ++ticks;
            }
-           const double mean = ticks ? total / ticks : 0.0;
-           const double error = ticks >= 9 ? std::fabs(mean - level) : 99.0;
-           worst = std::max(worst, error);
-           if (error > 1.0) all = false;
+           ++total;
+           if (ticks < 9) {
+             ++failures;
+             return;
+           }
+           const double mean = estimates / ticks;
+           ++tracking;
            sum += mean;
-           ++channels;
-           (void)bench;
+           level_worst = std::max(level_worst, std::fabs(mean - level));
+           if (std::fabs(mean - level) > 1.0) ++failures;
          });
-    std::printf("cn0 %d dB-Hz: mean estimate %.2f dB-Hz over %d channels\n", level, sum / channels, channels);
+    worst = std::max(worst, level_worst);
+    std::printf("cn0 %d dB-Hz: %d of %d channels tracking from 2 s to 3 s, mean estimate %.2f dB-Hz, worst %.2f dB off\n",
+                level, tracking, per_level, tracking ? sum / tracking : 0.0, level_worst);
   }
-  report("C/N0: worst error of a 1 s mean (dB)", worst, "<= 1", all);
+  report("C/N0: channels outside 1 dB or not tracking", failures, "0 of " + std::to_string(total), failures == 0);
+  report("C/N0: worst error of a tracking channel (dB)", worst, "<= 1", worst <= 1.0);
 }
 
 void loss(const Options& options) {
   const int trials = options.count ? options.count : 24;
-  int in_time = 0;
+  int in_time = 0, early = 0;
   double worst = 0.0;
   runs(options, trials, 2000 * kMs,
        [](Random& random, int index) {
@@ -456,10 +468,14 @@ void loss(const Options& options) {
          const ChannelLog& log = bench.logs()[index];
          const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, plan.satellite.off_sample);
          if (log.lock_sample >= 0 && delay >= 0.0 && delay <= 200.0) ++in_time;
+         if (delay < 0.0) ++early;
          worst = std::max(worst, delay);
-         if (options.verbose) std::printf("loss prn %d: reported %.0f ms after the switch-off\n", plan.satellite.prn, delay);
+         if (options.verbose)
+           std::printf("loss prn %d: lock %.0f ms, loss reported %.0f ms after the switch-off\n", plan.satellite.prn,
+                       log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample), delay);
          (void)bench;
        });
+  std::printf("loss: %d of %d lost before the switch-off\n", early, trials);
   report("loss: reported within 200 ms (%)", 100.0 * in_time / trials, "100", in_time == trials);
   report("loss: slowest report (ms)", worst, "<= 200", worst <= 200.0);
 }
@@ -484,6 +500,8 @@ int main(int argc, char** argv) {
         return 2;
       }
       options.registers.push_back({parse_number(text), parse_number(equals + 1)});
+    } else if (arg == "--length-ms" && i + 1 < argc) {
+      options.length_ms = std::atoi(argv[++i]);
     } else if (arg == "--reset-values") {
       options.reset_values = true;
     } else if (arg == "--check") {
