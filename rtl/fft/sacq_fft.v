@@ -1,66 +1,36 @@
 module sacq_fft (
-    clk,
-    rst_n,
-    flush,
-    sleep,
-    awake,
-    busy,
-    s_valid,
-    s_first,
-    s_re,
-    s_im,
-    s_tag,
-    s_inverse,
-    s_schedule,
-    m_forward_valid,
-    m_forward_first,
-    m_forward_last,
-    m_forward_index,
-    m_forward_re,
-    m_forward_im,
-    m_forward_tag,
-    m_forward_sat,
-    m_inverse_valid,
-    m_inverse_first,
-    m_inverse_last,
-    m_inverse_index,
-    m_inverse_re,
-    m_inverse_im,
-    m_inverse_tag,
-    m_inverse_sat
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        sleep,
+    output wire        awake,
+    output wire        busy,
+    input  wire        s_valid,
+    input  wire        s_first,
+    input  wire [15:0] s_re,
+    input  wire [15:0] s_im,
+    input  wire [18:0] s_tag,
+    input  wire        s_inverse,
+    input  wire [10:0] s_schedule,
+    output wire        m_forward_valid,
+    output wire        m_forward_first,
+    output wire        m_forward_last,
+    output wire [10:0] m_forward_index,
+    output wire [15:0] m_forward_re,
+    output wire [15:0] m_forward_im,
+    output wire [18:0] m_forward_tag,
+    output wire        m_forward_sat,
+    output wire        m_inverse_valid,
+    output wire        m_inverse_first,
+    output wire        m_inverse_last,
+    output wire [10:0] m_inverse_index,
+    output wire [15:0] m_inverse_re,
+    output wire [15:0] m_inverse_im,
+    output wire [18:0] m_inverse_tag,
+    output wire        m_inverse_sat
 );
 
   `include "sacq_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  input wire sleep;
-  output wire awake;
-  output wire busy;
-  input wire s_valid;
-  input wire s_first;
-  input wire [DATA_W-1:0] s_re;
-  input wire [DATA_W-1:0] s_im;
-  input wire [TAG_W-1:0] s_tag;
-  input wire s_inverse;
-  input wire [SCHEDULE_W-1:0] s_schedule;
-  output wire m_forward_valid;
-  output wire m_forward_first;
-  output wire m_forward_last;
-  output wire [FFT_LOG2-1:0] m_forward_index;
-  output wire [DATA_W-1:0] m_forward_re;
-  output wire [DATA_W-1:0] m_forward_im;
-  output wire [TAG_W-1:0] m_forward_tag;
-  output wire m_forward_sat;
-  output wire m_inverse_valid;
-  output wire m_inverse_first;
-  output wire m_inverse_last;
-  output wire [FFT_LOG2-1:0] m_inverse_index;
-  output wire [DATA_W-1:0] m_inverse_re;
-  output wire [DATA_W-1:0] m_inverse_im;
-  output wire [TAG_W-1:0] m_inverse_tag;
-  output wire m_inverse_sat;
 
   // latency from the first input sample to the first output sample
   localparam integer PAIRS = 5;

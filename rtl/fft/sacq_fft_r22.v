@@ -2,50 +2,29 @@ module sacq_fft_r22 #(
     parameter SPAN  = 1024,
     parameter STAGE = 0
 ) (
-    clk,
-    rst_n,
-    flush,
-    advance,
-    sleep,
-    awake,
-    s_valid,
-    s_first,
-    s_last,
-    s_re,
-    s_im,
-    s_sat,
-    s_schedule,
-    m_valid,
-    m_first,
-    m_last,
-    m_re,
-    m_im,
-    m_sat,
-    m_schedule
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        advance,
+    input  wire        sleep,
+    output wire        awake,
+    input  wire        s_valid,
+    input  wire        s_first,
+    input  wire        s_last,
+    input  wire [15:0] s_re,
+    input  wire [15:0] s_im,
+    input  wire        s_sat,
+    input  wire [10:0] s_schedule,
+    output wire        m_valid,
+    output wire        m_first,
+    output wire        m_last,
+    output wire [15:0] m_re,
+    output wire [15:0] m_im,
+    output wire        m_sat,
+    output wire [10:0] m_schedule
 );
 
   `include "sacq_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  input wire advance;
-  input wire sleep;
-  output wire awake;
-  input wire s_valid;
-  input wire s_first;
-  input wire s_last;
-  input wire [DATA_W-1:0] s_re;
-  input wire [DATA_W-1:0] s_im;
-  input wire s_sat;
-  input wire [SCHEDULE_W-1:0] s_schedule;
-  output wire m_valid;
-  output wire m_first;
-  output wire m_last;
-  output wire [DATA_W-1:0] m_re;
-  output wire [DATA_W-1:0] m_im;
-  output wire m_sat;
-  output wire [SCHEDULE_W-1:0] m_schedule;
 
   // first stage
   wire                  first_awake;

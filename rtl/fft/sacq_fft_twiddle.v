@@ -1,40 +1,24 @@
 module sacq_fft_twiddle #(
     parameter SPAN = 2
 ) (
-    clk,
-    rst_n,
-    flush,
-    s_valid,
-    s_first,
-    s_last,
-    s_re,
-    s_im,
-    s_sat,
-    m_valid,
-    m_first,
-    m_last,
-    m_re,
-    m_im,
-    m_sat
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        s_valid,
+    input  wire        s_first,
+    input  wire        s_last,
+    input  wire [15:0] s_re,
+    input  wire [15:0] s_im,
+    input  wire        s_sat,
+    output wire        m_valid,
+    output wire        m_first,
+    output wire        m_last,
+    output wire [15:0] m_re,
+    output wire [15:0] m_im,
+    output wire        m_sat
 );
 
   `include "sacq_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  input wire s_valid;
-  input wire s_first;
-  input wire s_last;
-  input wire [DATA_W-1:0] s_re;
-  input wire [DATA_W-1:0] s_im;
-  input wire s_sat;
-  output wire m_valid;
-  output wire m_first;
-  output wire m_last;
-  output wire [DATA_W-1:0] m_re;
-  output wire [DATA_W-1:0] m_im;
-  output wire m_sat;
 
   localparam integer SPAN_LOG2 = $clog2(SPAN);
   localparam integer INDEX_W = FFT_LOG2;

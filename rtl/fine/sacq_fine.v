@@ -1,32 +1,32 @@
 module sacq_fine (
-    clk,
-    rst_n,
-    flush,
-    busy,
-    s_cmd_valid,
-    s_cmd_ready,
-    s_cmd_slot,
-    s_cmd_m,
-    s_cmd_start,
-    s_cmd_doppler,
-    s_cmd_if_step,
-    m_res_valid,
-    m_res_ready,
-    m_res_peak,
-    m_res_tap,
-    m_res_row,
-    m_snap_valid,
-    m_snap_ready,
-    m_snap_bank,
-    m_snap_addr,
-    s_snap_rvalid,
-    s_snap_rdata,
-    m_code_valid,
-    m_code_ready,
-    m_code_slot,
-    m_code_word,
-    s_code_rvalid,
-    s_code_rdata
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         flush,
+    output wire         busy,
+    input  wire         s_cmd_valid,
+    output wire         s_cmd_ready,
+    input  wire [  5:0] s_cmd_slot,
+    input  wire [  4:0] s_cmd_m,
+    input  wire [ 13:0] s_cmd_start,
+    input  wire [ 15:0] s_cmd_doppler,
+    input  wire [ 31:0] s_cmd_if_step,
+    output wire         m_res_valid,
+    input  wire         m_res_ready,
+    output wire [ 39:0] m_res_peak,
+    output wire [  5:0] m_res_tap,
+    output wire [  1:0] m_res_row,
+    output wire         m_snap_valid,
+    input  wire         m_snap_ready,
+    output wire [  3:0] m_snap_bank,
+    output wire [  7:0] m_snap_addr,
+    input  wire         s_snap_rvalid,
+    input  wire [127:0] s_snap_rdata,
+    output wire         m_code_valid,
+    input  wire         m_code_ready,
+    output wire [  5:0] m_code_slot,
+    output wire [  4:0] m_code_word,
+    input  wire         s_code_rvalid,
+    input  wire [ 31:0] s_code_rdata
 );
 
   `include "sacq_defs.vh"
@@ -40,35 +40,6 @@ module sacq_fine (
   localparam GROUP_INDEX_W = $clog2(FINE_GROUPS_PER_MS);
   localparam PREROLL_W = $clog2(FINE_PREROLL + 1);
   localparam CELLS = FINE_ROWS * FINE_TAPS;
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  output wire busy;
-  input wire s_cmd_valid;
-  output wire s_cmd_ready;
-  input wire [CODE_SLOT_W-1:0] s_cmd_slot;
-  input wire [M_W-1:0] s_cmd_m;
-  input wire [CODE_PHASE_SAMPLE_W-1:0] s_cmd_start;
-  input wire [DOPPLER_W-1:0] s_cmd_doppler;
-  input wire [NCO_W-1:0] s_cmd_if_step;
-  output wire m_res_valid;
-  input wire m_res_ready;
-  output wire [FINE_SUM_W-1:0] m_res_peak;
-  output wire [FINE_TAP_W-1:0] m_res_tap;
-  output wire [FINE_ROW_W-1:0] m_res_row;
-  output wire m_snap_valid;
-  input wire m_snap_ready;
-  output wire [BANK_W-1:0] m_snap_bank;
-  output wire [BANK_ADDR_W-1:0] m_snap_addr;
-  input wire s_snap_rvalid;
-  input wire [BANK_WORD_W-1:0] s_snap_rdata;
-  output wire m_code_valid;
-  input wire m_code_ready;
-  output wire [CODE_SLOT_W-1:0] m_code_slot;
-  output wire [WORD_INDEX_W-1:0] m_code_word;
-  input wire s_code_rvalid;
-  input wire [CODE_WORD_W-1:0] s_code_rdata;
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_SETUP = 2'd1;

@@ -1,29 +1,18 @@
 module sacq_carrier_nco (
-    clk,
-    rst_n,
-    flush,
-    load,
-    restart,
-    advance_next,
-    short_next,
-    step,
-    phase_msbs
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        load,
+    input  wire        restart,
+    input  wire        advance_next,
+    input  wire        short_next,
+    input  wire [31:0] step,
+    output wire [23:0] phase_msbs
 );
 
   `include "sacq_defs.vh"
 
   localparam integer WINDOW_SAMPLES = 8;
-  localparam integer MSB_W = WINDOW_SAMPLES * TRIG_W;
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  input wire load;
-  input wire restart;
-  input wire advance_next;
-  input wire short_next;
-  input wire [NCO_W-1:0] step;
-  output wire [MSB_W-1:0] phase_msbs;
 
   // step multiples
   wire [NCO_W-1:0] step_x2 = step << 1;

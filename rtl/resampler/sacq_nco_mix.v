@@ -1,12 +1,12 @@
 module sacq_nco_mix (
-    clk,
-    enable,
-    code,
-    short_window,
-    samples,
-    phase_msbs,
-    re_sum,
-    im_sum
+    input  wire        clk,
+    input  wire        enable,
+    input  wire        code,
+    input  wire        short_window,
+    input  wire [15:0] samples,
+    input  wire [23:0] phase_msbs,
+    output wire [ 6:0] re_sum,
+    output wire [ 6:0] im_sum
 );
 
   `include "sacq_defs.vh"
@@ -16,15 +16,6 @@ module sacq_nco_mix (
   localparam integer PRODUCT_W = 4;
   localparam integer PAIR_W = PRODUCT_W + 1;
   localparam integer SUM_W = PAIR_W + 2;
-
-  input wire clk;
-  input wire enable;
-  input wire code;
-  input wire short_window;
-  input wire [WINDOW_SAMPLES*SAMPLE_W-1:0] samples;
-  input wire [WINDOW_SAMPLES*TRIG_W-1:0] phase_msbs;
-  output wire [SUM_W-1:0] re_sum;
-  output wire [SUM_W-1:0] im_sum;
 
   // mixed samples
   wire [WINDOW_SAMPLES*PRODUCT_W-1:0] re_products;

@@ -1,27 +1,20 @@
 module sacq_resample_window (
-    code,
-    sample_offset,
-    cur_word,
-    next_word,
-    samples
+    input  wire         code,
+    input  wire [  8:0] sample_offset,
+    input  wire [127:0] cur_word,
+    input  wire [127:0] next_word,
+    output wire [ 15:0] samples
 );
 
   `include "sacq_defs.vh"
 
   localparam integer WINDOW_SAMPLES = 8;
   localparam integer WINDOW_W = WINDOW_SAMPLES * SAMPLE_W;
-  localparam integer CODE_OFFSET_W = $clog2(CODE_WORD_W * CHIP_SAMPLES);
   localparam integer WORD_OFFSET_W = $clog2(BANK_WORD_SAMPLES);
   localparam integer GROUP_OFFSET_W = $clog2(WINDOW_SAMPLES);
   localparam integer GROUP_INDEX_W = WORD_OFFSET_W - GROUP_OFFSET_W;
   localparam integer CHIP_PHASE_W = $clog2(CHIP_SAMPLES);
   localparam integer CHIP_INDEX_W = $clog2(CODE_WORD_W);
-
-  input wire code;
-  input wire [CODE_OFFSET_W-1:0] sample_offset;
-  input wire [BANK_WORD_W-1:0] cur_word;
-  input wire [BANK_WORD_W-1:0] next_word;
-  output wire [WINDOW_W-1:0] samples;
 
   // bank samples
   // The window starts anywhere in the current word and may run into the

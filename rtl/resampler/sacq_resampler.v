@@ -1,46 +1,51 @@
-module sacq_resampler (
-    clk,
-    rst_n,
-    flush,
-    busy,
-    active,
-    s_cmd_valid,
-    s_cmd_ready,
-    s_cmd_code,
-    s_cmd_slot,
-    s_cmd_block,
-    s_cmd_step_a,
-    s_cmd_step_b,
-    frame_ready,
-    frame_start,
-    frame_tag_a,
-    frame_tag_b,
-    frame_schedule,
-    m_valid,
-    m_first,
-    m_last,
-    m_re_a,
-    m_im_a,
-    m_re_b,
-    m_im_b,
-    m_tag_a,
-    m_tag_b,
-    m_schedule,
-    m_snap_valid,
-    m_snap_ready,
-    m_snap_bank,
-    m_snap_addr,
-    s_snap_rvalid,
-    s_snap_rdata,
-    m_code_valid,
-    m_code_ready,
-    m_code_slot,
-    m_code_word,
-    s_code_rvalid,
-    s_code_rdata
-);
+module sacq_resampler #(
+    parameter LANES = 1
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire flush,
+    output wire busy,
+    output wire active,
 
-  parameter LANES = 1;
+    input  wire        s_cmd_valid,
+    output wire        s_cmd_ready,
+    input  wire        s_cmd_code,
+    input  wire [ 5:0] s_cmd_slot,
+    input  wire [ 3:0] s_cmd_block,
+    input  wire [31:0] s_cmd_step_a,
+    input  wire [31:0] s_cmd_step_b,
+
+    output wire        frame_ready,
+    input  wire        frame_start,
+    input  wire [18:0] frame_tag_a,
+    input  wire [18:0] frame_tag_b,
+    input  wire [10:0] frame_schedule,
+
+    output wire        m_valid,
+    output wire        m_first,
+    output wire        m_last,
+    output wire [15:0] m_re_a,
+    output wire [15:0] m_im_a,
+    output wire [15:0] m_re_b,
+    output wire [15:0] m_im_b,
+    output wire [18:0] m_tag_a,
+    output wire [18:0] m_tag_b,
+    output wire [10:0] m_schedule,
+
+    output wire         m_snap_valid,
+    input  wire         m_snap_ready,
+    output wire [  3:0] m_snap_bank,
+    output wire [  7:0] m_snap_addr,
+    input  wire         s_snap_rvalid,
+    input  wire [127:0] s_snap_rdata,
+
+    output wire        m_code_valid,
+    input  wire        m_code_ready,
+    output wire [ 5:0] m_code_slot,
+    output wire [ 4:0] m_code_word,
+    input  wire        s_code_rvalid,
+    input  wire [31:0] s_code_rdata
+);
 
   `include "sacq_defs.vh"
 
@@ -80,51 +85,6 @@ module sacq_resampler (
   localparam [SAMPLE_INDEX_W-1:0] SHORT_ADVANCE = SHORT_WINDOW_SAMPLES[SAMPLE_INDEX_W-1:0];
   localparam [COUNT_W-1:0] BUFFER_FULL = BUFFER_WORDS[COUNT_W-1:0];
   localparam [READY_W-1:0] READY_COUNT = READY_WORDS[READY_W-1:0];
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  output wire busy;
-  output wire active;
-
-  input wire s_cmd_valid;
-  output wire s_cmd_ready;
-  input wire s_cmd_code;
-  input wire [CODE_SLOT_W-1:0] s_cmd_slot;
-  input wire [BANK_INDEX_W-1:0] s_cmd_block;
-  input wire [NCO_W-1:0] s_cmd_step_a;
-  input wire [NCO_W-1:0] s_cmd_step_b;
-
-  output wire frame_ready;
-  input wire frame_start;
-  input wire [TAG_W-1:0] frame_tag_a;
-  input wire [TAG_W-1:0] frame_tag_b;
-  input wire [SCHEDULE_W-1:0] frame_schedule;
-
-  output wire m_valid;
-  output wire m_first;
-  output wire m_last;
-  output wire [DATA_W-1:0] m_re_a;
-  output wire [DATA_W-1:0] m_im_a;
-  output wire [DATA_W-1:0] m_re_b;
-  output wire [DATA_W-1:0] m_im_b;
-  output wire [TAG_W-1:0] m_tag_a;
-  output wire [TAG_W-1:0] m_tag_b;
-  output wire [SCHEDULE_W-1:0] m_schedule;
-
-  output wire m_snap_valid;
-  input wire m_snap_ready;
-  output wire [BANK_INDEX_W-1:0] m_snap_bank;
-  output wire [BANK_ADDR_W-1:0] m_snap_addr;
-  input wire s_snap_rvalid;
-  input wire [BANK_WORD_W-1:0] s_snap_rdata;
-
-  output wire m_code_valid;
-  input wire m_code_ready;
-  output wire [CODE_SLOT_W-1:0] m_code_slot;
-  output wire [CODE_ADDR_W-1:0] m_code_word;
-  input wire s_code_rvalid;
-  input wire [CODE_WORD_W-1:0] s_code_rdata;
 
   // command register
   reg cmd_valid_reg;

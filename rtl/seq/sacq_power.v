@@ -1,57 +1,74 @@
-module sacq_power (
-    clk,
-    rst_n,
-    power_force,
-    awake_force,
-    flush,
-    rs_busy,
-    rs_active,
-    rs_incoming,
-    fft_busy,
-    fft_incoming,
-    sp_busy,
-    sp_incoming,
-    det_busy,
-    det_incoming,
-    fine_busy,
-    fine_incoming,
-    job_push,
-    job_push_m,
-    job_retire,
-    job_queued,
-    seq_busy,
-    cap_running,
-    cap_len,
-    code_access,
-    code_rs_valid,
-    code_fin_valid,
-    snap_wr_valid,
-    snap_wr_bank,
-    snap_crs_valid,
-    snap_crs_bank,
-    snap_fin_valid,
-    snap_fin_bank,
-    en_resampler,
-    en_transform,
-    en_spectrum,
-    en_detector,
-    en_fine,
-    snapshot_sleep,
-    code_sleep,
-    spectrum_sleep,
-    spectrum_bank_enable,
-    transform_sleep
-);
+module sacq_power #(
+    parameter BANKS = 4,
+    parameter LANES = 1,
+    parameter JOB_DEPTH = 32,
+    parameter WAKE_CYCLES = 4
+) (
+    input wire clk,
+    input wire rst_n,
 
-  parameter BANKS = 4;
-  parameter LANES = 1;
-  parameter JOB_DEPTH = 32;
-  parameter WAKE_CYCLES = 4;
+    // debug forcing from POWER_FORCE
+    // Bits 0 and 1 force the capture unit's own gates and are not used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [6:0] power_force,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [3:0] awake_force,
+
+    // unit activity
+    // The resampler's clock follows rs_active instead of rs_busy, because it
+    // can hold a command or a request for a long time with nothing to do.
+    input wire             flush,
+    input wire             rs_busy,
+    input wire             rs_active,
+    input wire             rs_incoming,
+    input wire [LANES-1:0] fft_busy,
+    input wire [LANES-1:0] fft_incoming,
+    input wire [LANES-1:0] sp_busy,
+    input wire [LANES-1:0] sp_incoming,
+    input wire [LANES-1:0] det_busy,
+    input wire [LANES-1:0] det_incoming,
+    input wire             fine_busy,
+    input wire             fine_incoming,
+
+    // jobs: an accepted push with its M, an accepted record, the queue head
+    input wire       job_push,
+    input wire [4:0] job_push_m,
+    input wire       job_retire,
+    input wire       job_queued,
+    input wire       seq_busy,
+
+    // capture
+    input wire       cap_running,
+    input wire [4:0] cap_len,
+
+    // requests waiting at the RAM arbiters
+    input wire       code_access,
+    input wire       code_rs_valid,
+    input wire       code_fin_valid,
+    input wire       snap_wr_valid,
+    input wire [3:0] snap_wr_bank,
+    input wire       snap_crs_valid,
+    input wire [3:0] snap_crs_bank,
+    input wire       snap_fin_valid,
+    input wire [3:0] snap_fin_bank,
+
+    // clock enables
+    output wire             en_resampler,
+    output wire [LANES-1:0] en_transform,
+    output wire [LANES-1:0] en_spectrum,
+    output wire [LANES-1:0] en_detector,
+    output wire             en_fine,
+
+    // RAM sleep
+    output wire [BANKS-1:0] snapshot_sleep,
+    output wire             code_sleep,
+    output wire [LANES-1:0] spectrum_sleep,
+    output wire [BANKS-1:0] spectrum_bank_enable,
+    output wire [LANES-1:0] transform_sleep
+);
 
   `include "sacq_defs.vh"
 
-  localparam integer FORCE_W = 7;
-  localparam integer GROUP_W = 4;
   localparam integer BANK_SEL_W = 4;
   localparam integer LEN_W = 5;
 
@@ -73,68 +90,6 @@ module sacq_power (
   localparam integer AWAKE_CODE = 1;
   localparam integer AWAKE_SPECTRUM = 2;
   localparam integer AWAKE_TRANSFORM = 3;
-
-  input wire clk;
-  input wire rst_n;
-
-  // debug forcing from POWER_FORCE
-  // Bits 0 and 1 force the capture unit's own gates and are not used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [FORCE_W-1:0] power_force;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [GROUP_W-1:0] awake_force;
-
-  // unit activity
-  // The resampler's clock follows rs_active instead of rs_busy, because it
-  // can hold a command or a request for a long time with nothing to do.
-  input wire flush;
-  input wire rs_busy;
-  input wire rs_active;
-  input wire rs_incoming;
-  input wire [LANES-1:0] fft_busy;
-  input wire [LANES-1:0] fft_incoming;
-  input wire [LANES-1:0] sp_busy;
-  input wire [LANES-1:0] sp_incoming;
-  input wire [LANES-1:0] det_busy;
-  input wire [LANES-1:0] det_incoming;
-  input wire fine_busy;
-  input wire fine_incoming;
-
-  // jobs: an accepted push with its M, an accepted record, the queue head
-  input wire job_push;
-  input wire [M_W-1:0] job_push_m;
-  input wire job_retire;
-  input wire job_queued;
-  input wire seq_busy;
-
-  // capture
-  input wire cap_running;
-  input wire [LEN_W-1:0] cap_len;
-
-  // requests waiting at the RAM arbiters
-  input wire code_access;
-  input wire code_rs_valid;
-  input wire code_fin_valid;
-  input wire snap_wr_valid;
-  input wire [BANK_SEL_W-1:0] snap_wr_bank;
-  input wire snap_crs_valid;
-  input wire [BANK_SEL_W-1:0] snap_crs_bank;
-  input wire snap_fin_valid;
-  input wire [BANK_SEL_W-1:0] snap_fin_bank;
-
-  // clock enables
-  output wire en_resampler;
-  output wire [LANES-1:0] en_transform;
-  output wire [LANES-1:0] en_spectrum;
-  output wire [LANES-1:0] en_detector;
-  output wire en_fine;
-
-  // RAM sleep
-  output wire [BANKS-1:0] snapshot_sleep;
-  output wire code_sleep;
-  output wire [LANES-1:0] spectrum_sleep;
-  output wire [BANKS-1:0] spectrum_bank_enable;
-  output wire [LANES-1:0] transform_sleep;
 
   // pushes, registered
   // A push is decoded from the APB address in the same cycle, so it is

@@ -1,47 +1,56 @@
-module sacq_spectrum (
-    clk,
-    rst_n,
-    flush,
-    busy,
-    s_valid,
-    s_first,
-    s_last,
-    s_index,
-    s_re,
-    s_im,
-    s_tag,
-    clear_bank,
-    clear_code,
-    bank_written,
-    code_written,
-    frame_start,
-    frame_active,
-    frame_block,
-    frame_rotation,
-    frame_prod_shift,
-    frame_tag,
-    frame_schedule,
-    export_code,
-    m_valid,
-    m_first,
-    m_last,
-    m_re,
-    m_im,
-    m_tag,
-    m_inverse,
-    m_schedule,
-    m_sat,
-    m_code_re,
-    m_code_im,
-    s_code_re,
-    s_code_im,
-    sleep,
-    bank_enable,
-    awake
-);
+module sacq_spectrum #(
+    parameter BANKS = 4,
+    parameter HAS_CODE = 1
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire flush,
+    output wire busy,
 
-  parameter BANKS = 4;
-  parameter HAS_CODE = 1;
+    input wire        s_valid,
+    input wire        s_first,
+    input wire        s_last,
+    input wire [10:0] s_index,
+    input wire [15:0] s_re,
+    input wire [15:0] s_im,
+    // only the type and block fields of a forward frame are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [18:0] s_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  wire [BANKS-1:0] clear_bank,
+    input  wire             clear_code,
+    output wire [BANKS-1:0] bank_written,
+    output wire             code_written,
+
+    input wire        frame_start,
+    input wire        frame_active,
+    input wire [ 3:0] frame_block,
+    input wire [ 3:0] frame_rotation,
+    input wire [ 4:0] frame_prod_shift,
+    input wire [18:0] frame_tag,
+    input wire [10:0] frame_schedule,
+    input wire        export_code,
+
+    output wire        m_valid,
+    output wire        m_first,
+    output wire        m_last,
+    output wire [15:0] m_re,
+    output wire [15:0] m_im,
+    output wire [18:0] m_tag,
+    output wire        m_inverse,
+    output wire [10:0] m_schedule,
+    output wire        m_sat,
+
+    output wire [15:0] m_code_re,
+    output wire [15:0] m_code_im,
+    input  wire [15:0] s_code_re,
+    input  wire [15:0] s_code_im,
+
+    input  wire             sleep,
+    input  wire [BANKS-1:0] bank_enable,
+    output wire             awake
+);
 
   `include "sacq_defs.vh"
 
@@ -61,55 +70,6 @@ module sacq_spectrum (
   localparam integer LAST_INDEX = FFT_N - 1;
   localparam [FFT_LOG2-1:0] LAST_BIN = LAST_INDEX[FFT_LOG2-1:0];
   localparam [BLOCK_INDEX_W:0] BANK_COUNT = BANKS[BLOCK_INDEX_W:0];
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  output wire busy;
-
-  input wire s_valid;
-  input wire s_first;
-  input wire s_last;
-  input wire [FFT_LOG2-1:0] s_index;
-  input wire [DATA_W-1:0] s_re;
-  input wire [DATA_W-1:0] s_im;
-  // only the type and block fields of a forward frame are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [TAG_W-1:0] s_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  input wire [BANKS-1:0] clear_bank;
-  input wire clear_code;
-  output wire [BANKS-1:0] bank_written;
-  output wire code_written;
-
-  input wire frame_start;
-  input wire frame_active;
-  input wire [BLOCK_INDEX_W-1:0] frame_block;
-  input wire [BIN_ROTATION_W-1:0] frame_rotation;
-  input wire [SHIFT_W-1:0] frame_prod_shift;
-  input wire [TAG_W-1:0] frame_tag;
-  input wire [SCHEDULE_W-1:0] frame_schedule;
-  input wire export_code;
-
-  output wire m_valid;
-  output wire m_first;
-  output wire m_last;
-  output wire [DATA_W-1:0] m_re;
-  output wire [DATA_W-1:0] m_im;
-  output wire [TAG_W-1:0] m_tag;
-  output wire m_inverse;
-  output wire [SCHEDULE_W-1:0] m_schedule;
-  output wire m_sat;
-
-  output wire [DATA_W-1:0] m_code_re;
-  output wire [DATA_W-1:0] m_code_im;
-  input wire [DATA_W-1:0] s_code_re;
-  input wire [DATA_W-1:0] s_code_im;
-
-  input wire sleep;
-  input wire [BANKS-1:0] bank_enable;
-  output wire awake;
 
   // forward frame capture
   wire [TYPE_W-1:0] input_type = s_tag[TAG_TYPE_LSB+:TYPE_W];
