@@ -13,6 +13,8 @@ module sacq_carrier_nco (
   `include "sacq_defs.vh"
 
   localparam integer WINDOW_SAMPLES = 8;
+  localparam integer HALF_W = NCO_W / 2;
+  localparam integer LOW_W = HALF_W + 1;
 
   // step multiples
   wire [NCO_W-1:0] step_x2 = step << 1;
@@ -26,6 +28,20 @@ module sacq_carrier_nco (
     step_x7, step_x6, step_x5, step_x4, step_x3, step_x2, step, {NCO_W{1'b0}}
   };
 
+  // 8 to 15 steps in the low half and the bit above it, for the restart of
+  // the low half, which runs a cycle ahead
+  wire [LOW_W-1:0] low_step = step[LOW_W-1:0];
+  wire [WINDOW_SAMPLES*LOW_W-1:0] ahead_multiples;
+
+  genvar multiple;
+  generate
+    for (multiple = 0; multiple < WINDOW_SAMPLES; multiple = multiple + 1) begin : g_multiple
+      localparam integer FACTOR_VALUE = WINDOW_SAMPLES + multiple;
+      localparam [LOW_W-1:0] FACTOR = FACTOR_VALUE[LOW_W-1:0];
+      assign ahead_multiples[multiple*LOW_W+:LOW_W] = low_step * FACTOR;
+    end
+  endgenerate
+
   // frame increments
   reg [NCO_W-1:0] step_reg;
   reg [NCO_W-1:0] step_x7_reg;
@@ -38,37 +54,69 @@ module sacq_carrier_nco (
   end
 
   // increment of the next cycle
-  // The increment is registered and is zero while the walk stands, so the
-  // phase adders have no enable and no window flag fans out into them.
-  reg [NCO_W-1:0] increment_reg;
+  // The increment is zero while the walk stands, so the phase adders have no
+  // enable and no window flag fans out into them.
+  reg [NCO_W-1:0] increment_next;
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (!rst_n || flush || !advance_next) begin
-      increment_reg <= {NCO_W{1'b0}};
+      increment_next = {NCO_W{1'b0}};
     end else if (load) begin
-      increment_reg <= step_x8;
+      increment_next = step_x8;
     end else if (short_next) begin
-      increment_reg <= step_x7_reg;
+      increment_next = step_x7_reg;
     end else begin
-      increment_reg <= step_reg << 3;
+      increment_next = step_reg << 3;
     end
   end
 
-  // one accumulator per window position
+  // The high half of the increment is registered and meets the carry that
+  // the low half registered in the same cycle.
+  reg [HALF_W-1:0] increment_high_reg;
+
+  always @(posedge clk) begin
+    increment_high_reg <= increment_next[NCO_W-1:HALF_W];
+  end
+
+  // one accumulator per window position, split into halves
+  // The low half holds the phase of the next cycle and registers its carry,
+  // and the high half adds that carry and the registered high increment, so
+  // the high half holds the phase of this cycle with one half-width carry
+  // chain in each stage. A restart loads the high half with the position's
+  // multiple and the low half with that multiple plus the next increment,
+  // which is 8 steps or none.
+  wire restart_advance = rst_n && !flush && advance_next;
+  wire [HALF_W-1:0] increment_low_next = increment_next[HALF_W-1:0];
+
+  reg [WINDOW_SAMPLES*HALF_W-1:0] low_reg;
+  reg [WINDOW_SAMPLES-1:0] carry_reg;
+  reg [WINDOW_SAMPLES*HALF_W-1:0] high_reg;
+
   genvar position;
   generate
     for (position = 0; position < WINDOW_SAMPLES; position = position + 1) begin : g_phase
-      reg [NCO_W-1:0] phase_reg;
+      wire [NCO_W-1:0] start = multiples[position*NCO_W+:NCO_W];
+      wire [LOW_W-1:0] start_ahead = ahead_multiples[position*LOW_W+:LOW_W];
+
+      // the carry out of the low halves of the position's multiple and 8 steps
+      wire start_carry = start_ahead[HALF_W] ^ start[HALF_W] ^ step_x8[HALF_W];
+      wire [LOW_W-1:0] restart_low = restart_advance ?
+          {start_carry, start_ahead[HALF_W-1:0]} : {1'b0, start[HALF_W-1:0]};
+      wire [LOW_W-1:0] low_sum = {1'b0, low_reg[position*HALF_W+:HALF_W]} +
+          {1'b0, increment_low_next};
 
       always @(posedge clk) begin
         if (load && restart) begin
-          phase_reg <= multiples[position*NCO_W+:NCO_W];
+          {carry_reg[position], low_reg[position*HALF_W+:HALF_W]} <= restart_low;
+          high_reg[position*HALF_W+:HALF_W] <= start[NCO_W-1:HALF_W];
         end else begin
-          phase_reg <= phase_reg + increment_reg;
+          {carry_reg[position], low_reg[position*HALF_W+:HALF_W]} <= low_sum;
+          high_reg[position*HALF_W+:HALF_W] <= high_reg[position*HALF_W+:HALF_W] +
+              increment_high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg[position]};
         end
       end
 
-      assign phase_msbs[position*TRIG_W+:TRIG_W] = phase_reg[NCO_W-1:NCO_W-TRIG_W];
+      assign phase_msbs[position*TRIG_W+:TRIG_W] = high_reg[(position+1)*HALF_W-1-:TRIG_W];
     end
   endgenerate
 

@@ -25,6 +25,7 @@ module sacq_resampler_idle_checker (
     run,
     nco_advance_next,
     nco_increment,
+    nco_carry,
     window_valid,
     pair_valid,
     out_valid,
@@ -67,7 +68,8 @@ module sacq_resampler_idle_checker (
   input wire [START_STAGES-1:0] start_delay;
   input wire run;
   input wire nco_advance_next;
-  input wire [NCO_W-1:0] nco_increment;
+  input wire [NCO_W/2-1:0] nco_increment;
+  input wire [7:0] nco_carry;
   input wire window_valid;
   input wire pair_valid;
   input wire out_valid;
@@ -127,9 +129,11 @@ module sacq_resampler_idle_checker (
   assert property (!enable |-> !init && !run)
   else $error("window walk would move with the resampler clock stopped");
 
-  // Lane B's oscillator takes the same load and advance as lane A's.
+  // Lane B's oscillator takes the same load and advance as lane A's. The
+  // phase holds when the high increment and the low half's carries are zero
+  // and no advance is coming.
   a_idle_carrier :
-  assert property (!enable |-> !nco_advance_next && nco_increment == '0)
+  assert property (!enable |-> !nco_advance_next && nco_increment == '0 && nco_carry == '0)
   else $error("carrier phase would move with the resampler clock stopped");
 
   a_idle_pipeline :
@@ -169,7 +173,8 @@ bind sacq_resampler sacq_resampler_idle_checker #(
     .start_delay     (start_delay_reg),
     .run             (run_reg),
     .nco_advance_next(nco_advance_next),
-    .nco_increment   (u_nco_a.increment_reg),
+    .nco_increment   (u_nco_a.increment_high_reg),
+    .nco_carry       (u_nco_a.carry_reg),
     .window_valid    (window_valid_reg),
     .pair_valid      (pair_valid_reg),
     .out_valid       (out_valid_reg),
