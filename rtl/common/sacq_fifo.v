@@ -17,9 +17,10 @@ module sacq_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LAST_INDEX = DEPTH - 1;
-  localparam integer DEPTH_VALUE = DEPTH;
   localparam [PTR_W-1:0] LAST_ENTRY = LAST_INDEX[PTR_W-1:0];
-  localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH_VALUE[LEVEL_W-1:0];
+  localparam [LEVEL_W-1:0] LAST_LEVEL = LAST_INDEX[LEVEL_W-1:0];
+  localparam integer ONE_VALUE = 1;
+  localparam [LEVEL_W-1:0] ONE_LEVEL = ONE_VALUE[LEVEL_W-1:0];
 
 
   reg  [  PTR_W-1:0] wr_ptr_reg;
@@ -50,6 +51,13 @@ module sacq_fifo #(
     endcase
   end
 
+  // The flags compare the held level, so a late push or pop only selects
+  // between them and never runs through the level adder.
+  wire almost_full = level_reg == LAST_LEVEL;
+  wire almost_empty = level_reg == ONE_LEVEL;
+  wire full_next = (push && !pop) ? almost_full : (pop && !push) ? 1'b0 : full_reg;
+  wire empty_next = (pop && !push) ? almost_empty : (push && !pop) ? 1'b0 : empty_reg;
+
   // storage, no reset
   // rounded up to a power of two, so no pointer value reads past the end
   reg [WIDTH-1:0] mem[0:(1 << PTR_W)-1];
@@ -72,8 +80,8 @@ module sacq_fifo #(
       wr_ptr_reg <= wr_ptr_next;
       rd_ptr_reg <= rd_ptr_next;
       level_reg  <= level_next;
-      full_reg   <= (level_next == FULL_LEVEL);
-      empty_reg  <= (level_next == {LEVEL_W{1'b0}});
+      full_reg   <= full_next;
+      empty_reg  <= empty_next;
     end
   end
 
