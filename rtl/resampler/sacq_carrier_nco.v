@@ -85,7 +85,7 @@ module sacq_carrier_nco (
   // chain in each stage. A restart loads the high half with the position's
   // multiple and the low half with that multiple plus the next increment,
   // which is 8 steps or none.
-  wire restart_advance = rst_n && !flush && advance_next;
+  wire advance = rst_n && !flush && advance_next;
   wire [HALF_W-1:0] increment_low_next = increment_next[HALF_W-1:0];
 
   reg [WINDOW_SAMPLES*HALF_W-1:0] low_reg;
@@ -100,19 +100,32 @@ module sacq_carrier_nco (
 
       // the carry out of the low halves of the position's multiple and 8 steps
       wire start_carry = start_ahead[HALF_W] ^ start[HALF_W] ^ step_x8[HALF_W];
-      wire [LOW_W-1:0] restart_low = restart_advance ?
+      wire [LOW_W-1:0] restart_low = advance ?
           {start_carry, start_ahead[HALF_W-1:0]} : {1'b0, start[HALF_W-1:0]};
       wire [LOW_W-1:0] low_sum = {1'b0, low_reg[position*HALF_W+:HALF_W]} +
           {1'b0, increment_low_next};
 
       always @(posedge clk) begin
         if (load && restart) begin
-          {carry_reg[position], low_reg[position*HALF_W+:HALF_W]} <= restart_low;
+          low_reg[position*HALF_W+:HALF_W]  <= restart_low[HALF_W-1:0];
           high_reg[position*HALF_W+:HALF_W] <= start[NCO_W-1:HALF_W];
         end else begin
-          {carry_reg[position], low_reg[position*HALF_W+:HALF_W]} <= low_sum;
+          low_reg[position*HALF_W+:HALF_W] <= low_sum[HALF_W-1:0];
           high_reg[position*HALF_W+:HALF_W] <= high_reg[position*HALF_W+:HALF_W] +
               increment_high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg[position]};
+        end
+      end
+
+      // The carry is zero while the walk stands, as the increment is, which
+      // also keeps an unknown low half before the first restart from
+      // reaching it.
+      always @(posedge clk) begin
+        if (!advance) begin
+          carry_reg[position] <= 1'b0;
+        end else if (load && restart) begin
+          carry_reg[position] <= restart_low[HALF_W];
+        end else begin
+          carry_reg[position] <= low_sum[HALF_W];
         end
       end
 
