@@ -14,7 +14,6 @@ name marks that test as an expected failure of ``make test``.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
 - The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.
 - The port delays of the constraints are assumed budgets (40% of the period for the maximum, 5% for the minimum input and 0 for the minimum output), not figures from an integrator.
-- The snapshot and code RAM read ports return their read data to zero in the cycle after each return instead of holding it, because the bank's own read register also serves the other readers. A strict hold needs a return register per read port (128 and 32 flops). The resampler's checker accepts a held value or zero on these inputs.
 - The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.
 - The hold checkers of the gated units sample on each unit's own gated clock, so a change of an input while that clock is stopped is seen only at the unit's next edge. The RAM checker skips the first edge after power-up, which the users' access registers need to leave their power-up state.
 - The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.

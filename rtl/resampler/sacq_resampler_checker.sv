@@ -225,14 +225,14 @@ module sacq_resampler_checker (
   assert property (!frame_start |-> $stable({frame_tag_a, frame_tag_b, frame_schedule}))
   else $error("frame descriptor inputs changed without a start");
 
-  // The bank arbiter and the code RAM clear their read data outside a
-  // return, so idle read data may fall to zero once but must not move.
+  // The bank arbiter and the code RAM hold each port's read data between
+  // returns.
   a_snap_data_steady :
-  assert property (!s_snap_rvalid |-> $stable(s_snap_rdata) || s_snap_rdata == '0)
+  assert property (!s_snap_rvalid |-> $stable(s_snap_rdata))
   else $error("snapshot read data moved with no return");
 
   a_code_data_steady :
-  assert property (!s_code_rvalid |-> $stable(s_code_rdata) || s_code_rdata == '0)
+  assert property (!s_code_rvalid |-> $stable(s_code_rdata))
   else $error("code read data moved with no return");
 
   a_samples_held :

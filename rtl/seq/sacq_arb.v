@@ -143,16 +143,36 @@ module sacq_arb #(
     crs_rdata_mux = {BANK_WORD_W{1'b0}};
     fin_rdata_mux = {BANK_WORD_W{1'b0}};
     for (source = 0; source < BANKS; source = source + 1) begin
-      if (s_crs_rvalid && (crs_return_bank == source[BANK_SEL_W-1:0])) begin
+      if (crs_return_bank == source[BANK_SEL_W-1:0]) begin
         crs_rdata_mux = crs_rdata_mux | rdata[source];
       end
-      if (s_fin_rvalid && (fin_return_bank == source[BANK_SEL_W-1:0])) begin
+      if (fin_return_bank == source[BANK_SEL_W-1:0]) begin
         fin_rdata_mux = fin_rdata_mux | rdata[source];
       end
     end
   end
 
-  assign s_crs_rdata = crs_rdata_mux;
-  assign s_fin_rdata = fin_rdata_mux;
+  // Each read port keeps its last returned word, because a bank's read
+  // register also serves the other reader, so read data moves only with a
+  // return.
+  reg [BANK_WORD_W-1:0] crs_held_reg;
+  reg [BANK_WORD_W-1:0] fin_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      crs_held_reg <= {BANK_WORD_W{1'b0}};
+      fin_held_reg <= {BANK_WORD_W{1'b0}};
+    end else begin
+      if (s_crs_rvalid) begin
+        crs_held_reg <= crs_rdata_mux;
+      end
+      if (s_fin_rvalid) begin
+        fin_held_reg <= fin_rdata_mux;
+      end
+    end
+  end
+
+  assign s_crs_rdata = s_crs_rvalid ? crs_rdata_mux : crs_held_reg;
+  assign s_fin_rdata = s_fin_rvalid ? fin_rdata_mux : fin_held_reg;
 
 endmodule

@@ -118,8 +118,33 @@ module sacq_code_ram #(
   assign s_rs_rvalid  = rs_pending_reg[RETURN_STAGES-1];
   assign s_fin_rvalid = fin_pending_reg[RETURN_STAGES-1];
   assign s_apb_rvalid = apb_pending_reg[RETURN_STAGES-1];
-  assign s_rs_rdata   = rdata & {CODE_WORD_W{s_rs_rvalid}};
-  assign s_fin_rdata  = rdata & {CODE_WORD_W{s_fin_rvalid}};
-  assign s_apb_rdata  = rdata & {CODE_WORD_W{s_apb_rvalid}};
+
+  // Each read port keeps its last returned word, so its read data moves only
+  // with a return.
+  reg [CODE_WORD_W-1:0] rs_held_reg;
+  reg [CODE_WORD_W-1:0] fin_held_reg;
+  reg [CODE_WORD_W-1:0] apb_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_held_reg  <= {CODE_WORD_W{1'b0}};
+      fin_held_reg <= {CODE_WORD_W{1'b0}};
+      apb_held_reg <= {CODE_WORD_W{1'b0}};
+    end else begin
+      if (s_rs_rvalid) begin
+        rs_held_reg <= rdata;
+      end
+      if (s_fin_rvalid) begin
+        fin_held_reg <= rdata;
+      end
+      if (s_apb_rvalid) begin
+        apb_held_reg <= rdata;
+      end
+    end
+  end
+
+  assign s_rs_rdata  = s_rs_rvalid ? rdata : rs_held_reg;
+  assign s_fin_rdata = s_fin_rvalid ? rdata : fin_held_reg;
+  assign s_apb_rdata = s_apb_rvalid ? rdata : apb_held_reg;
 
 endmodule
