@@ -3,4 +3,5 @@ dv/formal/sacq_fifo_props.sv
 dv/formal/sacq_async_fifo_props.sv
 dv/formal/sacq_arb_props.sv
 dv/formal/sacq_code_ram_props.sv
+dv/formal/sacq_ram_access_props.sv
 dv/formal/sacq_seq_props.sv

@@ -23,11 +23,10 @@ module sacq_arb_props #(
     input wire [       7:0] s_fin_addr,
     input wire              s_fin_rvalid,
     input wire [     127:0] s_fin_rdata,
-    input wire [ BANKS-1:0] bank_ce,
-    input wire [ BANKS-1:0] bank_we,
-    input wire [ADDR_W-1:0] bank_addr [0:BANKS-1],
-    input wire [WORD_W-1:0] bank_wdata[0:BANKS-1],
-    input wire [WORD_W-1:0] bank_rdata[0:BANKS-1]
+    input wire [ BANKS-1:0] bank_access,
+    input wire [ BANKS-1:0] bank_write,
+    input wire [ADDR_W-1:0] bank_addr   [0:BANKS-1],
+    input wire [WORD_W-1:0] bank_rdata  [0:BANKS-1]
 );
 
   localparam integer RETURN = 3;
@@ -70,57 +69,41 @@ module sacq_arb_props #(
       s_fin_bank, awake
   ) && !(wr_grant && s_wr_bank == s_fin_bank) && !(crs_grant && s_crs_bank == s_fin_bank)));
 
-  // bank accesses one cycle after the grant
-  reg [ BANKS-1:0] expected_ce;
-  reg [ BANKS-1:0] expected_we;
+  // Each grant presents its access to its bank's access registers in the
+  // same cycle, with its address, and the capture's data as the write data.
+  // The properties of sacq_ram_access_props, bound into every bank's
+  // sacq_ram_access, take it from there to the RAM pins in the next cycle,
+  // only while the bank is awake.
+  reg [BANKS-1:0] expected_access;
+  reg [BANKS-1:0] expected_write;
   reg [BANKS-1:0][ADDR_W-1:0] expected_addr;
-  reg [WORD_W-1:0] expected_wdata;
-  integer          bank;
+  integer bank;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      expected_ce <= {BANKS{1'b0}};
-      expected_we <= {BANKS{1'b0}};
-      expected_wdata <= {WORD_W{1'b0}};
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        expected_addr[bank] <= {ADDR_W{1'b0}};
-      end
-    end else begin
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        expected_ce[bank] <= (wr_grant && 32'(s_wr_bank) == bank) ||
-            (crs_grant && 32'(s_crs_bank) == bank) || (fin_grant && 32'(s_fin_bank) == bank);
-        expected_we[bank] <= wr_grant && 32'(s_wr_bank) == bank;
-        if (wr_grant && 32'(s_wr_bank) == bank) begin
-          expected_addr[bank] <= s_wr_addr[ADDR_W-1:0];
-        end else if (crs_grant && 32'(s_crs_bank) == bank) begin
-          expected_addr[bank] <= s_crs_addr[ADDR_W-1:0];
-        end else if (fin_grant && 32'(s_fin_bank) == bank) begin
-          expected_addr[bank] <= s_fin_addr[ADDR_W-1:0];
-        end
-      end
-      if (wr_grant) begin
-        expected_wdata <= s_wr_data[WORD_W-1:0];
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      expected_access[bank] = (wr_grant && 32'(s_wr_bank) == bank) ||
+          (crs_grant && 32'(s_crs_bank) == bank) || (fin_grant && 32'(s_fin_bank) == bank);
+      expected_write[bank] = wr_grant && 32'(s_wr_bank) == bank;
+      if (wr_grant && 32'(s_wr_bank) == bank) begin
+        expected_addr[bank] = s_wr_addr[ADDR_W-1:0];
+      end else if (crs_grant && 32'(s_crs_bank) == bank) begin
+        expected_addr[bank] = s_crs_addr[ADDR_W-1:0];
+      end else begin
+        expected_addr[bank] = s_fin_addr[ADDR_W-1:0];
       end
     end
   end
 
-  a_arb_bank_enable :
+  a_arb_bank_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_ce == expected_ce && (bank_we & bank_ce) == expected_we);
+      bank_access == expected_access && bank_write == expected_write);
 
   genvar access_bank;
   generate
     for (access_bank = 0; access_bank < BANKS; access_bank = access_bank + 1) begin : g_access
       a_arb_bank_addr :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !bank_ce[access_bank] || bank_addr[access_bank] == expected_addr[access_bank]);
-
-      a_arb_bank_awake :
-      assert property (@(posedge clk) disable iff (!rst_n) !bank_ce[access_bank] || awake[access_bank]);
-
-      a_arb_write_data :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(bank_ce[access_bank] && bank_we[access_bank]) || bank_wdata[access_bank] == expected_wdata);
+          !bank_access[access_bank] || bank_addr[access_bank] == expected_addr[access_bank]);
     end
   endgenerate
 
@@ -286,9 +269,8 @@ bind sacq_arb sacq_arb_props #(
     .s_fin_addr  (s_fin_addr),
     .s_fin_rvalid(s_fin_rvalid),
     .s_fin_rdata (s_fin_rdata),
-    .bank_ce     (bank_ce),
-    .bank_we     (bank_we),
+    .bank_access (bank_access),
+    .bank_write  (bank_write),
     .bank_addr   (bank_addr),
-    .bank_wdata  (bank_wdata),
     .bank_rdata  (rdata)
 );

@@ -26,8 +26,8 @@ module sacq_code_ram_props #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire              s_apb_rvalid,
     input wire [      31:0] s_apb_rdata,
-    input wire              ram_ce,
-    input wire              ram_we,
+    input wire              ram_access,
+    input wire              ram_write,
     input wire [ADDR_W-1:0] ram_addr,
     input wire [      31:0] ram_wdata
 );
@@ -58,46 +58,23 @@ module sacq_code_ram_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rs_grant && fin_grant) && !(rs_grant && apb_grant) && !(fin_grant && apb_grant));
 
-  // the access reaches the RAM in the next cycle
-  reg              expected_ce;
-  reg              expected_we;
-  reg [ADDR_W-1:0] expected_addr;
-  reg [      31:0] expected_wdata;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      expected_ce    <= 1'b0;
-      expected_we    <= 1'b0;
-      expected_addr  <= {ADDR_W{1'b0}};
-      expected_wdata <= 32'd0;
-    end else begin
-      expected_ce <= rs_grant || fin_grant || apb_grant;
-      expected_we <= apb_grant && s_apb_write;
-      if (rs_grant) begin
-        expected_addr <= rs_addr;
-      end else if (fin_grant) begin
-        expected_addr <= fin_addr;
-      end else if (apb_grant) begin
-        expected_addr <= apb_addr;
-      end
-      if (apb_grant && s_apb_write) begin
-        expected_wdata <= s_apb_wdata;
-      end
-    end
-  end
+  // The granted access goes to the access registers in the same cycle. The
+  // properties of sacq_ram_access_props, bound into the RAM's
+  // sacq_ram_access, take it from there to the RAM pins in the next cycle,
+  // only while the RAM is awake.
+  wire [ADDR_W-1:0] expected_addr = rs_grant ? rs_addr : fin_grant ? fin_addr : apb_addr;
 
   a_code_ram_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_ce == expected_ce && (!ram_ce || ram_we == expected_we));
+      ram_access == (rs_grant || fin_grant || apb_grant) &&
+      (!ram_access || ram_write == (apb_grant && s_apb_write)));
 
   a_code_ram_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_ce || ram_addr == expected_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_access || ram_addr == expected_addr);
 
   a_code_ram_wdata :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_ce && ram_we) || ram_wdata == expected_wdata);
-
-  a_code_ram_awake :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_ce || awake);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ram_access && ram_write) || ram_wdata == s_apb_wdata);
 
   // each read returns once, RETURN cycles after its grant
   reg [RETURN-1:0] rs_granted;
@@ -234,8 +211,8 @@ bind sacq_code_ram sacq_code_ram_props #(
     .s_apb_wdata (s_apb_wdata),
     .s_apb_rvalid(s_apb_rvalid),
     .s_apb_rdata (s_apb_rdata),
-    .ram_ce      (ram_ce),
-    .ram_we      (ram_we),
-    .ram_addr    (ram_addr),
-    .ram_wdata   (ram_wdata)
+    .ram_access  (access),
+    .ram_write   (write),
+    .ram_addr    (grant_addr),
+    .ram_wdata   (s_apb_wdata)
 );

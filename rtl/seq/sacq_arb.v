@@ -64,13 +64,10 @@ module sacq_arb #(
   // inputs of an idle bank hold while the other banks are accessed.
   wire [BANK_WORD_W-1:0] rdata[0:BANKS-1];
 
-  // the RAM pins are read by the bound properties
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BANKS-1:0] bank_ce;
-  wire [BANKS-1:0] bank_we;
+  // bank accesses, presented to each bank's access registers
+  wire [BANKS-1:0] bank_access;
+  wire [BANKS-1:0] bank_write;
   wire [BANK_ADDR_W-1:0] bank_addr[0:BANKS-1];
-  wire [BANK_WORD_W-1:0] bank_wdata[0:BANKS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar bank;
   generate
@@ -78,26 +75,32 @@ module sacq_arb #(
       wire wr_hit = rst_n && wr_grant && (s_wr_bank == bank);
       wire crs_hit = rst_n && crs_grant && (s_crs_bank == bank);
       wire fin_hit = rst_n && fin_grant && (s_fin_bank == bank);
-      wire [BANK_ADDR_W-1:0] hit_addr = wr_hit ? s_wr_addr : crs_hit ? s_crs_addr : s_fin_addr;
 
+      assign bank_access[bank] = wr_hit || crs_hit || fin_hit;
+      assign bank_write[bank]  = wr_hit;
+      assign bank_addr[bank]   = wr_hit ? s_wr_addr : crs_hit ? s_crs_addr : s_fin_addr;
+
+      // only the row buffer reads the registered RAM pins
+      /* verilator lint_off PINCONNECTEMPTY */
       sacq_ram_access #(
           .DEPTH(BANK_WORDS),
           .WIDTH(BANK_WORD_W)
       ) ram (
           .clk      (clk),
           .clear    (!rst_n),
-          .access   (wr_hit || crs_hit || fin_hit),
-          .write    (wr_hit),
-          .addr     (hit_addr),
+          .access   (bank_access[bank]),
+          .write    (bank_write[bank]),
+          .addr     (bank_addr[bank]),
           .wdata    (s_wr_data),
           .rdata    (rdata[bank]),
-          .ram_ce   (bank_ce[bank]),
-          .ram_we   (bank_we[bank]),
-          .ram_addr (bank_addr[bank]),
-          .ram_wdata(bank_wdata[bank]),
+          .ram_ce   (),
+          .ram_we   (),
+          .ram_addr (),
+          .ram_wdata(),
           .sleep    (sleep[bank]),
           .awake    (awake[bank])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 

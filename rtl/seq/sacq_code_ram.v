@@ -69,32 +69,29 @@ module sacq_code_ram #(
     end
   end
 
-  // the RAM pins are read by the bound properties
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                   ram_ce;
-  wire                   ram_we;
-  wire [     ADDR_W-1:0] ram_addr;
-  wire [CODE_WORD_W-1:0] ram_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire access = rst_n && grant;
 
+  // only the row buffer reads the registered RAM pins
+  /* verilator lint_off PINCONNECTEMPTY */
   sacq_ram_access #(
       .DEPTH(DEPTH),
       .WIDTH(CODE_WORD_W)
   ) ram (
       .clk      (clk),
       .clear    (!rst_n),
-      .access   (rst_n && grant),
+      .access   (access),
       .write    (write),
       .addr     (grant_addr),
       .wdata    (s_apb_wdata),
       .rdata    (rdata),
-      .ram_ce   (ram_ce),
-      .ram_we   (ram_we),
-      .ram_addr (ram_addr),
-      .ram_wdata(ram_wdata),
+      .ram_ce   (),
+      .ram_we   (),
+      .ram_addr (),
+      .ram_wdata(),
       .sleep    (sleep),
       .awake    (awake)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // read return, three cycles after the grant
   localparam integer RETURN_STAGES = BANK_READ_LATENCY + 1;
