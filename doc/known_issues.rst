@@ -8,12 +8,13 @@ name marks that test as an expected failure of ``make test``.
 - ``test:model_detection``: at 40 dB-Hz with M = 4 the reference model detects 181 of 200 snapshots (90.5%) with four candidates and the default fine threshold 0x0628, against the 95% target (``make detection``). False alarms are 3 of 200 (1.5%). With one candidate it detected 178. Two changes were measured on development seeds (20,000 to 20,199 with signal, 30,000 to 30,199 without) that no target uses: one to four candidates from the row peaks alone or from the peaks and second peaks (177 to 181 of 200), and 3-bit carrier tables of 16 and 32 phases (164 to 175 of 200, because their uneven magnitudes raise the threshold). Choosing the fine Doppler from the three row sums at the winning tap (a parabola on the sums or on their square roots, or a least-squares fit of the 1 ms response) was also tried on the development seeds and changed no outcome. Of the 19 development misses with four candidates, 9 have the right code phase and a fine Doppler 251 to 525 Hz off (three of them have a data bit edge inside a millisecond of the snapshot), 8 are right cells just under the threshold, and 2 have the true cell ranked fifth or later. More candidates cannot reach the first two groups. The design's records equal the model's in the ten trials ``trial_000`` to ``trial_180`` (seven detected, the same three missed as by the model).
 - ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
 - The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
-- Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 20.0 ps, while the small build meets it by 71.8 ps. The worst path is a 32-bit phase accumulator of the resampler's carrier oscillator, one addition in its stage, which synthesis builds as a ripple-carry chain because it judges the clock loose and trades the spare time of other paths for area. The same RTL met it by 28.1 ps before the last changes elsewhere in the block, and the layout estimate of the same run meets the clock by 2 ps. The fine code oscillator's chip crossings, the earlier worst path, are now registered a step ahead. After two rounds of path fixes this miss is left as it is.
+- Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 0.1 ps, while the small build meets it by 124.1 ps. The large build's worst path is now the row collector's serial multiplier (``sacq_serial_multiplier``, one 36-bit column sum in its stage). The resampler's carrier phase accumulators, the worst path before (-20.0 ps), are split into 16-bit halves with a registered carry, and the FIFO flags no longer run through the level adder, whose late push from the APB address became the worst path after the split. With those two changes both builds met the clock (+43.5 ps small, +1.5 ps large). The later changes, which add the read ports' holding registers that synthesis then removes, moved the serial multiplier's path from +1.5 to -0.1 ps without touching it: gatesyn trades the spare time of other paths for area (FLOW-041), so paths within some 50 ps of the clock move by tens of picoseconds with unrelated RTL changes (the job queue's level from the APB address read from -48 to +46 ps over these runs, and a one-line simplification of the oscillator's restart made it the worst path at -48.1 ps). The layout estimate of the same run meets the clock by 90 ps in the large build and by 6 ps in the small one. The serial multiplier belongs to the sequencer's files, which this change did not edit, and after two rounds of path fixes the miss is left as it is.
 - The detector finds each row's ``SECOND`` and its lag as the specification asks, and the testbench's detector monitor checks them against the model, but no record, register or port carries them, and no decision uses them, so synthesis removes that logic. Carrying the best row's ``SECOND`` in the record would need a fifth record word and a wider result port, which is left to the integrator's choice.
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
 - The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.
 - The port delays of the constraints are assumed budgets (40% of the period for the maximum, 5% for the minimum input and 0 for the minimum output), not figures from an integrator.
+- The snapshot and code RAM read ports hold their last returned word in a register per port, which the resampler's checker asserts in simulation, but synthesis removes these registers (none is left in the netlists of ``make synth``), because every reader takes the read data only with its ``rvalid``. In the netlist a port's read data therefore follows the banks' read registers between returns, and the hold saves no toggling there unless the registers are kept.
 - The front-end sample pin ``fe_sample`` is outside the operand-hold rule, because the front end drives a new sample on every ``fe_clk`` edge.
 - The hold checkers of the gated units sample on each unit's own gated clock, so a change of an input while that clock is stopped is seen only at the unit's next edge. The RAM checker skips the first edge after power-up, which the users' access registers need to leave their power-up state.
 - The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.

@@ -160,12 +160,12 @@ Capture (``sacq_capture``)
 Snapshot banks (``sacq_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three ports: ``s_wr_*`` from the capture (highest priority), ``s_crs_*`` for the resampler and ``s_fin_*`` for the fine bank (lowest). A read port has ``valid``, ``ready``, ``bank`` (4 bits), ``addr`` (8 bits) and returns ``rvalid`` with ``rdata`` (128 bits) exactly ``BANK_READ_LATENCY + 1`` (3) cycles after the accepted request, in order. Requests to different banks in one cycle are all granted. Sample ``k`` of a bank word sits in bits ``[2k+1:2k]``, bit ``2k+1`` being the sign, and word 255 holds 48 samples with zeros above them. ``sleep`` has one bit per bank, and a request to a sleeping or waking bank waits.
+Three ports: ``s_wr_*`` from the capture (highest priority), ``s_crs_*`` for the resampler and ``s_fin_*`` for the fine bank (lowest). A read port has ``valid``, ``ready``, ``bank`` (4 bits), ``addr`` (8 bits) and returns ``rvalid`` with ``rdata`` (128 bits) exactly ``BANK_READ_LATENCY + 1`` (3) cycles after the accepted request, in order. Between returns a port holds its last word (zero after reset) in its own 128-bit register, because a bank's read register also serves the other reader. Requests to different banks in one cycle are all granted. Sample ``k`` of a bank word sits in bits ``[2k+1:2k]``, bit ``2k+1`` being the sign, and word 255 holds 48 samples with zeros above them. ``sleep`` has one bit per bank, and a request to a sleeping or waking bank waits.
 
 Code RAM (``sacq_code_ram``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two read ports, ``s_rs_*`` (resampler) and ``s_fin_*`` (fine bank), each with ``valid``, ``ready``, ``slot`` (6 bits) and ``word`` (5 bits), returning ``rvalid`` and ``rdata`` (32 bits) 3 cycles after the grant, in order. The APB port from ``sacq_regs`` has the lowest priority.
+Two read ports, ``s_rs_*`` (resampler) and ``s_fin_*`` (fine bank), each with ``valid``, ``ready``, ``slot`` (6 bits) and ``word`` (5 bits), returning ``rvalid`` and ``rdata`` (32 bits) 3 cycles after the grant, in order. Each port, the APB one included, holds its last word (zero after reset) in its own register between returns. The APB port from ``sacq_regs`` has the lowest priority.
 
 Resampler (``sacq_resampler``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,6 +211,8 @@ Resampler (``sacq_resampler``)
      - As above
 
 Within a pass the blocks come in order from 0, so the carrier phase runs on from block to block, and it restarts at ``n = 0`` with block 0.
+
+Each carrier oscillator (``sacq_carrier_nco``, one per set) keeps one 32-bit phase per window position, 0 to 7 steps apart, and advances them all by 8 steps per output (7 at the short window of every 128th output). The increment is chosen a cycle ahead from the walk's next state and is zero while the walk stands. Each phase is split into two 16-bit halves so that a stage holds one 16-bit carry chain: the low half runs one cycle ahead, adding the increment of the next cycle, and registers its carry, and the high half adds that carry and the registered high half of the increment, so it holds the phase of the current cycle. A restart loads the high half with the position's multiple of the step and the low half with that multiple plus the next increment (8 steps, or none when the walk does not advance), with the carry of that sum formed from multiples of the step up to 15. The outputs are the top three bits of each high half, cycle for cycle those of an unsplit 32-bit accumulator, which ``make formal`` proves by a miter against the earlier form (``dv/formal/miter_carrier_nco.sv``).
 
 Transform (``sacq_fft``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -367,7 +369,7 @@ A bound idle checker per gated unit and per capture half (``sacq_*_idle_checker`
      - 10,240
      - 10,258
 
-Operands are held steady while a unit is idle. The resampler keeps its samples and descriptors from one frame to the next, and a read address moves on to the next word only with a grant. The sequencer changes the resampler's command fields only when it offers a command, and the frame descriptors only with a start. The transform input takes the spectrum unit's frame while that is valid and the resampler's outputs otherwise, so the held values never reach a frame. The bank arbiter and the code RAM clear their read data outside a return, so that data falls to zero once after a return and then holds. The resampler's checker asserts each of these rules at its own clock edges.
+Operands are held steady while a unit is idle. The resampler keeps its samples and descriptors from one frame to the next, and a read address moves on to the next word only with a grant. The sequencer changes the resampler's command fields only when it offers a command, and the frame descriptors only with a start. The transform input takes the spectrum unit's frame while that is valid and the resampler's outputs otherwise, so the held values never reach a frame. The bank arbiter and the code RAM keep each read port's last returned word in a register of that port, so a port's read data changes only with a return (in the RTL: synthesis removes these registers, because every reader takes the data only with its valid, as ``doc/known_issues.rst`` says). The resampler's checker asserts each of these rules at its own clock edges.
 
 The capture gates its own halves. The front-end half clocks its packing and FIFO writes only while a capture is writing. The core half keeps the handshake, flags and the write-pointer synchronizer on the free clock and clocks the FIFO reads and bank writes in bursts, from a FIFO level of 24 words or when every remaining word of the capture is in the FIFO. Both halves are also clocked while either domain's reset holds the crossing.
 
@@ -432,7 +434,7 @@ The spectrum unit, the row buffer, the bank arbiter and the code RAM reach each 
      - read data of ``sacq_ram_sp``
    * - ``ram_ce``, ``ram_we``, ``ram_addr``, ``ram_wdata``
      - out
-     - the registered RAM inputs, for the user's own logic and bound properties
+     - the registered RAM inputs, for the user's own logic (the row buffer reads ``ram_ce`` and ``ram_we``, the other users leave them open; the formal properties of the access registers are bound inside the wrapper)
    * - ``sleep``, ``awake``
      - in, out
      - as on ``sacq_ram_sp``

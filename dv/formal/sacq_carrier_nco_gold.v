@@ -1,5 +1,5 @@
 // The resampler's carrier oscillator before its accumulators were split into
-// halves (commit 11bb62e), kept as the reference of miter_carrier_nco.sv.
+// halves, kept unchanged as the reference of miter_carrier_nco.sv.
 module sacq_carrier_nco_gold (
     input  wire        clk,
     input  wire        rst_n,

@@ -51,7 +51,7 @@ make lint elab test coverage formal mutants
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
 | `make coverage` | Line, branch and cover point coverage of the RTL over the simulator tests |
-| `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, and the same properties in both simulators |
+| `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, and the same properties in both simulators |
 | `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
 | `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
 | `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job from an unknown state, and the pass criteria read from the reports (outside CI) |
@@ -72,10 +72,10 @@ Each figure names the make target that measured it. The targets are the customer
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
 | Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines (2,766 of 2,779), 99.4% of branches (1,440 of 1,449), all 22 cover points hit, no exclusions | `make coverage` |
-| Proofs of the FIFOs, the two arbiters and the job order | every task proved | 14 tasks pass: 9 property tasks (unbounded for the FIFOs and the arbiters' control, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 5 cover tasks that reach the checked cases | `make formal` |
+| Proofs of the FIFOs, the two arbiters and the job order | every task proved | 16 tasks pass: 10 property tasks (unbounded for the FIFOs, the arbiters' control and the carrier oscillator's miter, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 6 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +71.8 ps / -20.0 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +156 ps / +2 ps | `make synth` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +124.1 ps / -0.1 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +6 ps / +90 ps | `make synth` |
 | Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 200,400 cells, 57,381 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 311,033 cells, 190,691 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
 | Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +484.6 / +997.3 ps (small), +351.9 / +1,014.5 ps (large) | `make pnr` |
 | Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +47.6 / +10.8 ps (small), +47.5 / +8.2 ps (large) | `make pnr` |
