@@ -1,0 +1,14 @@
+// paths are relative to the repository root
+-f rtl/models/models.f
+rtl/common/sacq_clock_gate.v
+rtl/common/sacq_ram_access.v
+rtl/common/sacq_ram_sp.v
+rtl/trk/sacq_trk_loop.v
+rtl/trk/sacq_trk_loop_alu.v
+rtl/trk/sacq_trk_cordic.v
+rtl/trk/sacq_trk_scale.v
+rtl/trk/sacq_trk_log.v
+rtl/trk/sacq_trk_log_table.v
+rtl/common/sacq_ram_checker.sv
+rtl/trk/sacq_trk_loop_checker.sv
+dv/tb/trk/tb_trk_loop.sv
