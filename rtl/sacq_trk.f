@@ -14,6 +14,7 @@ rtl/trk/sacq_trk_channel.v
 rtl/trk/sacq_trk_code_gen.v
 rtl/trk/sacq_trk_loop.v
 rtl/trk/sacq_trk_loop_alu.v
+rtl/trk/sacq_trk_loop_update.v
 rtl/trk/sacq_trk_cordic.v
 rtl/trk/sacq_trk_scale.v
 rtl/trk/sacq_trk_log.v

@@ -5,6 +5,7 @@ rtl/common/sacq_ram_access.v
 rtl/common/sacq_ram_sp.v
 rtl/trk/sacq_trk_loop.v
 rtl/trk/sacq_trk_loop_alu.v
+rtl/trk/sacq_trk_loop_update.v
 rtl/trk/sacq_trk_cordic.v
 rtl/trk/sacq_trk_scale.v
 rtl/trk/sacq_trk_log.v

@@ -84,9 +84,6 @@ module sacq_trk_loop (
   localparam integer CN0_SUM_W = 32;
   localparam integer HALF_S1_W = CN0_S1_W / 2;
   localparam integer LD_SCALED_W = LD_W + 8;
-  localparam [COUNTER_W-1:0] COUNTER_MAX = {COUNTER_W{1'b1}};
-  localparam [HIST_W-1:0] HIST_MAX = {HIST_W{1'b1}};
-  localparam [MS_W-1:0] LAST_MS = 5'd19;
   localparam [STEP_W-1:0] CODE_BASE = TRK_CODE_NOMINAL;
   localparam [B_W-1:0] AID_CONSTANT = AID_K[B_W-1:0];
   localparam [A_W-1:0] LOG_CONSTANT = LOG2_DB[A_W-1:0];
@@ -114,7 +111,7 @@ module sacq_trk_loop (
 
   // configuration fields
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0] unused_config = {lock_cfg[31:20], pull_in_cfg[31:24], cn0_cfg[15:12]};
+  wire [15:0] unused_config = {lock_cfg[31:20], cn0_cfg[15:12]};
   wire [ 7:0] unused_log = cn0_cfg[11:4];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GAIN_W-1:0] k1_pull_in = pll_pull_in[15:0];
@@ -124,10 +121,6 @@ module sacq_trk_loop (
   wire [7:0] lock_threshold = lock_cfg[7:0];
   wire [7:0] loss_threshold = lock_cfg[15:8];
   wire [3:0] lock_shift = lock_cfg[19:16];
-  wire [COUNTER_W-1:0] lock_limit = (lock_time[15:0] == 16'd0) ? 16'd1 : lock_time[15:0];
-  wire [COUNTER_W-1:0] loss_limit = (lock_time[31:16] == 16'd0) ? 16'd1 : lock_time[31:16];
-  wire [COUNTER_W-1:0] pull_limit = (pull_in_cfg[15:0] == 16'd0) ? 16'd1 : pull_in_cfg[15:0];
-  wire [HIST_W-1:0] bitsync_margin = pull_in_cfg[23:16];
   wire [3:0] cn0_log = (cn0_cfg[3:0] > LOG_LIMIT) ? LOG_LIMIT : cn0_cfg[3:0];
   wire [15:0] cn0_offset = cn0_cfg[31:16];
 
@@ -609,57 +602,63 @@ module sacq_trk_loop (
   reg bad_reg;
   reg [NBP_W-1:0] nbp_reg;
 
-  // lock counters
-  wire [COUNTER_W-1:0] pull_step = (pull_state == COUNTER_MAX) ? pull_state : pull_state + 1'b1;
-  wire [COUNTER_W-1:0] lock_step = (lock_count_state == COUNTER_MAX) ? lock_count_state :
-      lock_count_state + 1'b1;
-  wire [COUNTER_W-1:0] lock_count_next = ok_reg ? lock_step : {COUNTER_W{1'b0}};
-  wire locked = (lock_count_next >= lock_limit);
-  wire pull_expired = (pull_step >= pull_limit);
-  wire [COUNTER_W-1:0] loss_up = (loss_count_state == COUNTER_MAX) ? loss_count_state :
-      loss_count_state + 1'b1;
-  wire [COUNTER_W-1:0] loss_down = (loss_count_state == {COUNTER_W{1'b0}}) ? loss_count_state :
-      loss_count_state - 1'b1;
-  wire [COUNTER_W-1:0] loss_count_next = bad_reg ? loss_up : loss_down;
-  wire lost_next = track_state ? (loss_count_next >= loss_limit) : (!locked && pull_expired);
-
-  // bit synchronizer
-  wire bit_sync_run = track_state && !synced_state && !no_bits_state;
-  wire sign_change = ip_reg[ACC_W-1] != ipp_state[ACC_W-1];
-  wire [HIST_W-1:0] bin_next = (sign_change && bin_state != HIST_MAX) ? bin_state + 1'b1 : bin_state;
-  reg [MS_W-1:0] best_next;
-  reg [HIST_W-1:0] best_count_next;
-  reg [HIST_W-1:0] second_next;
-
-  always @(*) begin
-    best_next       = best_state;
-    best_count_next = best_count_state;
-    second_next     = second_state;
-    if (ms_reg == best_state) begin
-      best_count_next = bin_next;
-    end else if (bin_next > best_count_state) begin
-      second_next     = best_count_state;
-      best_next       = ms_reg;
-      best_count_next = bin_next;
-    end else if (bin_next > second_state) begin
-      second_next = bin_next;
-    end
-  end
-
-  wire [HIST_W:0] sync_floor = {1'b0, second_next} + {1'b0, bitsync_margin};
-  wire synced_next = ({1'b0, best_count_next} >= sync_floor);
-
-  // data bits
-  wire [MS_W-1:0] bit_last_ms = (best_state == {MS_W{1'b0}}) ? LAST_MS : best_state - 1'b1;
-  wire bit_first = (ms_reg == best_state);
-  wire active_next = bit_first || active_state;
-  wire signed [BIT_SUM_W-1:0] ip_wide = {{(BIT_SUM_W - ACC_W) {ip_reg[ACC_W-1]}}, ip_reg};
-  wire [BIT_SUM_W-1:0] bit_sum_next = bit_first ? ip_wide : bit_sum_state + ip_wide;
-  wire bit_complete = synced_state && active_next && (ms_reg == bit_last_ms);
+  // counters, bit synchronizer and data bits
+  wire [COUNTER_W-1:0] pull_next;
+  wire [COUNTER_W-1:0] lock_count_next;
+  wire [COUNTER_W-1:0] loss_count_next;
+  wire track_next;
+  wire lost_next;
+  wire bit_sync_run;
+  wire [HIST_W-1:0] bin_next;
+  wire [MS_W-1:0] best_next;
+  wire [HIST_W-1:0] best_count_next;
+  wire [HIST_W-1:0] second_next;
+  wire synced_next;
+  wire active_next;
+  wire [BIT_SUM_W-1:0] bit_sum_next;
+  wire bit_complete;
+  wire bit_value_next;
   reg lost_reg;
   reg bit_valid_reg;
   reg bit_value_reg;
   reg [BIT_INDEX_W-1:0] bit_index_reg;
+
+  sacq_trk_loop_update u_update (
+      .lock_time           (lock_time),
+      .pull_in_cfg         (pull_in_cfg),
+      .ok                  (ok_reg),
+      .bad                 (bad_reg),
+      .ms                  (ms_reg),
+      .ip                  (ip_reg),
+      .ip_previous_negative(ipp_state[ACC_W-1]),
+      .track               (track_state),
+      .synced              (synced_state),
+      .no_bits             (no_bits_state),
+      .active              (active_state),
+      .pull                (pull_state),
+      .lock_count          (lock_count_state),
+      .loss_count          (loss_count_state),
+      .best                (best_state),
+      .best_count          (best_count_state),
+      .second              (second_state),
+      .bin                 (bin_state),
+      .bit_sum             (bit_sum_state),
+      .pull_next           (pull_next),
+      .lock_count_next     (lock_count_next),
+      .loss_count_next     (loss_count_next),
+      .track_next          (track_next),
+      .lost                (lost_next),
+      .bit_sync_run        (bit_sync_run),
+      .bin_next            (bin_next),
+      .best_next           (best_next),
+      .best_count_next     (best_count_next),
+      .second_next         (second_next),
+      .synced_next         (synced_next),
+      .active_next         (active_next),
+      .bit_sum_next        (bit_sum_next),
+      .bit_complete        (bit_complete),
+      .bit_value           (bit_value_next)
+  );
 
   // C/N0 sums
   wire [ACC_W-1:0] ip_magnitude = ip_negative ? -ip_reg : ip_reg;
@@ -855,7 +854,7 @@ module sacq_trk_loop (
     if (state_reg == ST_UPDATE) begin
       lost_reg      <= lost_next;
       bit_valid_reg <= bit_complete;
-      bit_value_reg <= bit_complete && bit_sum_next[BIT_SUM_W-1];
+      bit_value_reg <= bit_value_next;
       bit_index_reg <= bit_complete ? bit_index_state : {BIT_INDEX_W{1'b0}};
     end
     if (state_reg == ST_CN0) begin
@@ -898,16 +897,10 @@ module sacq_trk_loop (
     if (state_reg == ST_UPDATE) begin
       loop_reg[IPP_LSB+:ACC_W] <= ip_reg;
       loop_reg[QPP_LSB+:ACC_W] <= qp_reg;
-      if (!track_state) begin
-        loop_reg[PULL_LSB+:COUNTER_W] <= pull_step;
-        loop_reg[LOCK_COUNT_LSB+:COUNTER_W] <= locked ? {COUNTER_W{1'b0}} : lock_count_next;
-        if (locked) begin
-          loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= {COUNTER_W{1'b0}};
-          loop_reg[TRACK_BIT] <= 1'b1;
-        end
-      end else begin
-        loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
-      end
+      loop_reg[PULL_LSB+:COUNTER_W] <= pull_next;
+      loop_reg[LOCK_COUNT_LSB+:COUNTER_W] <= lock_count_next;
+      loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
+      loop_reg[TRACK_BIT] <= track_next;
       if (bit_sync_run) begin
         loop_reg[HIST_LSB+ms_reg*HIST_W+:HIST_W] <= bin_next;
         loop_reg[BEST_LSB+:MS_W] <= best_next;
