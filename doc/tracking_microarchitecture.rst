@@ -153,7 +153,7 @@ A stopping channel becomes idle at the edge that ends the cycle of count ``N + U
 Loop engine
 -----------
 
-The engine is a sequencer over a datapath of four units, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
+The engine is a sequencer over a datapath of five units, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +161,9 @@ The engine is a sequencer over a datapath of four units, and it serves one reque
    * - Module
      - Contents
    * - ``sacq_trk_loop``
-     - Arbiter, sequencer, loop state register, updates of the counters, bit synchronizer, data bits and C/N0 sums, state RAM port and result register
+     - Arbiter, sequencer, loop state register, state RAM port, C/N0 sums and estimate, and result register
+   * - ``sacq_trk_loop_update``
+     - Next values of the lock counters and mode, the bit synchronizer and the data bits
    * - ``sacq_trk_cordic``
      - Vectoring with the zero-vector rule and the quarter-turn pre-rotation, and the 16-step division, one step per cycle
    * - ``sacq_trk_loop_alu``
@@ -174,7 +176,7 @@ The engine is a sequencer over a datapath of four units, and it serves one reque
 Requests
 ~~~~~~~~
 
-The arbiter grants the lowest requesting channel above the one served last, wrapping to channel 0. The grant registers the channel, and the next cycle is the take cycle: ``take`` is high for that channel, the request kind is read and the dump word or the seed is copied. The kind is read in the take cycle and not at the grant, because a stop can replace a waiting dump request in between. A start ends with ``done`` after its state is written, a stop with ``done`` two cycles after its take, and a dump with ``res_valid`` after its state is written. ``res_data`` holds the last result until the next one. ``busy`` is high from the take cycle to the first idle cycle after the pulse that ends the request, so the clock gate stays open until the pulses have fallen.
+The arbiter grants the lowest requesting channel above the one served last, wrapping to channel 0. The grant registers the channel, and the next cycle is the take cycle: ``take`` is high for that channel, the request kind is read and the dump word or the seed is copied. The kind is read in the take cycle and not at the grant, because a stop can replace a waiting dump request in between. A start ends with ``done`` after its state is written, a stop with ``done`` in the cycle after its take, and a dump with ``res_valid`` after its state is written. ``res_data`` holds the last result until the next one. ``busy`` is high from the take cycle to the first idle cycle after the pulse that ends the request, so the clock gate stays open until the pulses have fallen.
 
 The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker asserts that they do not move while the engine is busy.
 
