@@ -36,7 +36,6 @@ module tb_trk_loop;
   localparam integer RING = 4;
   localparam integer DUMP_LIMIT = 256;
   localparam integer BURST_LIMIT = UPDATE_LAG * 3 / 4;
-  localparam integer PRINT_LIMIT = 20;
   localparam integer IDLE_LIMIT = 20000;
   localparam real PI = 3.141592653589793;
 
@@ -165,6 +164,7 @@ module tb_trk_loop;
   longint worst_dump = 0;
   longint worst_burst = 0;
   int mismatch_prints = 0;
+  int print_limit = 20;
   bit activity = 1'b0;
   bit dumping = 1'b1;
   bit stopping_all = 1'b0;
@@ -180,8 +180,8 @@ module tb_trk_loop;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= PRINT_LIMIT) $display("ERROR at cycle %0d: %s", cycle, text);
-    else if (errors == PRINT_LIMIT + 1) $display("ERROR: further errors are counted but not printed");
+    if (errors <= print_limit) $display("ERROR at cycle %0d: %s", cycle, text);
+    else if (errors == print_limit + 1) $display("ERROR: further errors are counted but not printed");
   endfunction
 
   function automatic void check(bit ok, string text);
@@ -418,7 +418,7 @@ module tb_trk_loop;
           results_checked++;
           if (res_data !== expected) begin
             fail($sformatf("channel %0d result differs from the model", c));
-            if (mismatch_prints < PRINT_LIMIT) begin
+            if (mismatch_prints < print_limit) begin
               mismatch_prints++;
               fields = expect_previous[c][slot];
               $display("  previous dump: ie %0d qe %0d ip %0d qp %0d il %0d ql %0d ms %0d, seed %08h no_bits %0d",
@@ -599,6 +599,7 @@ module tb_trk_loop;
     phases = 6;
     first_cycles = 600000;
     void'($value$plusargs("phases=%d", phases));
+    void'($value$plusargs("print_limit=%d", print_limit));
     void'($value$plusargs("first_cycles=%d", first_cycles));
     void'($value$plusargs("debug_from=%d", debug_from));
     void'($value$plusargs("no_bits_percent=%d", no_bits_percent));
