@@ -28,7 +28,8 @@ def main():
     for index in range(ENTRIES):
         value = entry(index)
         assert 0 <= value < (1 << VALUE_W)
-        lines.append(f"      6'd{index}: value = 18'd{value};")
+        label = f"6'd{index}:"
+        lines.append(f"      {label:<6} value = 18'd{value};")
     lines += [
         "    endcase",
         "  end",

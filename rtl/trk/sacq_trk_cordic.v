@@ -22,12 +22,12 @@ module sacq_trk_cordic (
   localparam [ANGLE_W-1:0] ANGLE_ONE = {{(ANGLE_W - 1) {1'b0}}, 1'b1};
 
   // control
-  reg                    run_reg;
-  reg                    divide_reg;
-  reg                    zero_reg;
-  reg                    done_reg;
-  reg [STEP_COUNT_W-1:0] step_reg;
-  wire step_last = (step_reg == (divide_reg ? DIVIDE_LAST : VECTOR_LAST));
+  reg                     run_reg;
+  reg                     divide_reg;
+  reg                     zero_reg;
+  reg                     done_reg;
+  reg  [STEP_COUNT_W-1:0] step_reg;
+  wire                    step_last = (step_reg == (divide_reg ? DIVIDE_LAST : VECTOR_LAST));
 
   always @(posedge fe_gclk) begin
     if (!fe_rst_n) begin
@@ -100,19 +100,19 @@ module sacq_trk_cordic (
   end
 
   // rotation steps
-  reg signed [CORDIC_W-1:0] x_reg;
-  reg signed [     Y_W-1:0] y_reg;
-  reg        [ ANGLE_W-1:0] z_reg;
+  reg signed  [CORDIC_W-1:0] x_reg;
+  reg signed  [     Y_W-1:0] y_reg;
+  reg         [ ANGLE_W-1:0] z_reg;
 
   wire signed [CORDIC_W-1:0] x_shift = x_reg >>> step_reg;
   // the vector mode keeps y within x's width, so the high bits of the shift are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [Y_W-1:0] y_shift = y_reg >>> step_reg;
+  wire signed [     Y_W-1:0] y_shift = y_reg >>> step_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [Y_W-1:0] x_shift_wide = {{(Y_W - CORDIC_W) {x_shift[CORDIC_W-1]}}, x_shift};
-  wire y_negative_now = y_reg[Y_W-1];
-  wire [ANGLE_W-1:0] divide_weight = ANGLE_ONE << (DIVIDE_LAST - step_reg);
-  wire [ANGLE_W-1:0] z_weight = divide_reg ? divide_weight : arctangent;
+  wire signed [     Y_W-1:0] x_shift_wide = {{(Y_W - CORDIC_W) {x_shift[CORDIC_W-1]}}, x_shift};
+  wire                       y_negative_now = y_reg[Y_W-1];
+  wire        [ ANGLE_W-1:0] divide_weight = ANGLE_ONE << (DIVIDE_LAST - step_reg);
+  wire        [ ANGLE_W-1:0] z_weight = divide_reg ? divide_weight : arctangent;
 
   always @(posedge fe_gclk) begin
     if (start) begin

@@ -6,16 +6,16 @@ module sacq_trk_log_table (
 
   always @(*) begin
     case (index)
-      6'd0: value = 18'd0;
-      6'd1: value = 18'd4413;
-      6'd2: value = 18'd8758;
-      6'd3: value = 18'd13038;
-      6'd4: value = 18'd17255;
-      6'd5: value = 18'd21410;
-      6'd6: value = 18'd25505;
-      6'd7: value = 18'd29543;
-      6'd8: value = 18'd33523;
-      6'd9: value = 18'd37449;
+      6'd0:  value = 18'd0;
+      6'd1:  value = 18'd4413;
+      6'd2:  value = 18'd8758;
+      6'd3:  value = 18'd13038;
+      6'd4:  value = 18'd17255;
+      6'd5:  value = 18'd21410;
+      6'd6:  value = 18'd25505;
+      6'd7:  value = 18'd29543;
+      6'd8:  value = 18'd33523;
+      6'd9:  value = 18'd37449;
       6'd10: value = 18'd41322;
       6'd11: value = 18'd45142;
       6'd12: value = 18'd48912;

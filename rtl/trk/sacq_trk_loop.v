@@ -111,57 +111,57 @@ module sacq_trk_loop (
 
   // configuration fields
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] unused_config = {lock_cfg[31:20], cn0_cfg[15:12]};
-  wire [ 7:0] unused_log = cn0_cfg[11:4];
+  wire    [            15:0] unused_config = {lock_cfg[31:20], cn0_cfg[15:12]};
+  wire    [             7:0] unused_log = cn0_cfg[11:4];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [GAIN_W-1:0] k1_pull_in = pll_pull_in[15:0];
-  wire [GAIN_W-1:0] k2_pull_in = pll_pull_in[31:16];
-  wire [GAIN_W-1:0] k1_track = pll_track[15:0];
-  wire [GAIN_W-1:0] k2_track = pll_track[31:16];
-  wire [7:0] lock_threshold = lock_cfg[7:0];
-  wire [7:0] loss_threshold = lock_cfg[15:8];
-  wire [3:0] lock_shift = lock_cfg[19:16];
-  wire [3:0] cn0_log = (cn0_cfg[3:0] > LOG_LIMIT) ? LOG_LIMIT : cn0_cfg[3:0];
-  wire [15:0] cn0_offset = cn0_cfg[31:16];
+  wire    [      GAIN_W-1:0] k1_pull_in = pll_pull_in[15:0];
+  wire    [      GAIN_W-1:0] k2_pull_in = pll_pull_in[31:16];
+  wire    [      GAIN_W-1:0] k1_track = pll_track[15:0];
+  wire    [      GAIN_W-1:0] k2_track = pll_track[31:16];
+  wire    [             7:0] lock_threshold = lock_cfg[7:0];
+  wire    [             7:0] loss_threshold = lock_cfg[15:8];
+  wire    [             3:0] lock_shift = lock_cfg[19:16];
+  wire    [             3:0] cn0_log = (cn0_cfg[3:0] > LOG_LIMIT) ? LOG_LIMIT : cn0_cfg[3:0];
+  wire    [            15:0] cn0_offset = cn0_cfg[31:16];
 
   // sequencer and request registers
-  reg  [STATE_CODE_W-1:0] state_reg;
-  reg  [STEP_COUNT_W-1:0] step_reg;
-  reg                     first_idle_reg;
-  reg  [    SETTLE_W-1:0] settle_reg;
-  reg  [   CHANNEL_W-1:0] channel_reg;
-  reg  [   CHANNEL_W-1:0] last_reg;
-  reg  [     STATE_W-1:0] loop_reg;
-  reg  [       ACC_W-1:0] ie_reg;
-  reg  [       ACC_W-1:0] qe_reg;
-  reg  [       ACC_W-1:0] ip_reg;
-  reg  [       ACC_W-1:0] qp_reg;
-  reg  [       ACC_W-1:0] il_reg;
-  reg  [       ACC_W-1:0] ql_reg;
-  reg  [       GEN_W-1:0] generation_reg;
-  reg  [        MS_W-1:0] ms_reg;
+  reg     [STATE_CODE_W-1:0] state_reg;
+  reg     [STEP_COUNT_W-1:0] step_reg;
+  reg                        first_idle_reg;
+  reg     [    SETTLE_W-1:0] settle_reg;
+  reg     [   CHANNEL_W-1:0] channel_reg;
+  reg     [   CHANNEL_W-1:0] last_reg;
+  reg     [     STATE_W-1:0] loop_reg;
+  reg     [       ACC_W-1:0] ie_reg;
+  reg     [       ACC_W-1:0] qe_reg;
+  reg     [       ACC_W-1:0] ip_reg;
+  reg     [       ACC_W-1:0] qp_reg;
+  reg     [       ACC_W-1:0] il_reg;
+  reg     [       ACC_W-1:0] ql_reg;
+  reg     [       GEN_W-1:0] generation_reg;
+  reg     [        MS_W-1:0] ms_reg;
 
-  wire                    awake;
-  wire                    cordic_done;
-  wire [    CORDIC_W-1:0] cordic_magnitude;
-  wire [     ANGLE_W-1:0] cordic_angle;
-  wire [       SUM_W-1:0] sum;
-  wire [  EXPONENT_W-1:0] log_exponent;
-  wire [  MANTISSA_W-1:0] log_mantissa;
-  wire [    CORDIC_W-1:0] scaled0;
-  wire [    CORDIC_W-1:0] scaled1;
-  wire [    CORDIC_W-1:0] scaled2;
-  wire [    CORDIC_W-1:0] scaled3;
+  wire                       awake;
+  wire                       cordic_done;
+  wire    [    CORDIC_W-1:0] cordic_magnitude;
+  wire    [     ANGLE_W-1:0] cordic_angle;
+  wire    [       SUM_W-1:0] sum;
+  wire    [  EXPONENT_W-1:0] log_exponent;
+  wire    [  MANTISSA_W-1:0] log_mantissa;
+  wire    [    CORDIC_W-1:0] scaled0;
+  wire    [    CORDIC_W-1:0] scaled1;
+  wire    [    CORDIC_W-1:0] scaled2;
+  wire    [    CORDIC_W-1:0] scaled3;
 
   // The kind is read in the take cycle, because a stop can replace a waiting
   // dump request between the grant and the take.
-  wire take_valid = ch_req[channel_reg];
-  wire [REQ_KIND_W-1:0] take_kind = ch_req_kind[channel_reg*REQ_KIND_W+:REQ_KIND_W];
+  wire                       take_valid = ch_req[channel_reg];
+  wire    [  REQ_KIND_W-1:0] take_kind = ch_req_kind[channel_reg*REQ_KIND_W+:REQ_KIND_W];
 
   // round-robin arbiter, starting after the channel served last
-  reg  [   CHANNEL_W-1:0] grant_channel;
-  reg                     grant_found;
-  integer                 candidate;
+  reg     [   CHANNEL_W-1:0] grant_channel;
+  reg                        grant_found;
+  integer                    candidate;
 
   always @(*) begin
     grant_channel = {CHANNEL_W{1'b0}};
@@ -226,11 +226,11 @@ module sacq_trk_loop (
   wire [GAIN_W-1:0] kd = track_state ? dll_gain[31:16] : dll_gain[15:0];
 
   // state RAM reader, which runs beside the phase discriminator
-  reg                    reading_reg;
-  reg                    loaded_reg;
-  reg [      WORD_W-1:0] read_word_reg;
+  reg reading_reg;
+  reg loaded_reg;
+  reg [WORD_W-1:0] read_word_reg;
   reg [READ_LATENCY-1:0] read_pipe_reg;
-  reg [      WORD_W-1:0] read_pipe_word_reg [0:READ_LATENCY-1];
+  reg [WORD_W-1:0] read_pipe_word_reg[0:READ_LATENCY-1];
   wire read_issue = reading_reg && awake;
 
   always @(posedge fe_gclk) begin
@@ -289,19 +289,19 @@ module sacq_trk_loop (
       .DEPTH(RAM_DEPTH),
       .WIDTH(RAM_WIDTH)
   ) u_state_ram (
-      .clk     (fe_gclk),
-      .clear   (!fe_rst_n),
-      .access  (read_issue || write_issue),
-      .write   (write_issue),
-      .addr    (access_addr),
-      .wdata   (write_data),
-      .rdata   (read_data),
-      .ram_ce  (ram_ce),
-      .ram_we  (ram_we),
-      .ram_addr(ram_addr),
+      .clk      (fe_gclk),
+      .clear    (!fe_rst_n),
+      .access   (read_issue || write_issue),
+      .write    (write_issue),
+      .addr     (access_addr),
+      .wdata    (write_data),
+      .rdata    (read_data),
+      .ram_ce   (ram_ce),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
       .ram_wdata(ram_wdata),
-      .sleep   (ram_sleep),
-      .awake   (awake)
+      .sleep    (ram_sleep),
+      .awake    (awake)
   );
 
   // scaling inputs: the prompt pair, the frequency pair, or the four arms
@@ -351,19 +351,19 @@ module sacq_trk_loop (
   );
 
   // CORDIC operands
-  reg  [CORDIC_W-1:0] late_x_reg;
-  reg  [CORDIC_W-1:0] late_y_reg;
-  reg  [CORDIC_W-1:0] early_reg;
-  reg  [CORDIC_W-1:0] late_reg;
-  wire                early_flip = scaled0[CORDIC_W-1];
-  wire                late_flip = scaled2[CORDIC_W-1];
+  reg [CORDIC_W-1:0] late_x_reg;
+  reg [CORDIC_W-1:0] late_y_reg;
+  reg [CORDIC_W-1:0] early_reg;
+  reg [CORDIC_W-1:0] late_reg;
+  wire early_flip = scaled0[CORDIC_W-1];
+  wire late_flip = scaled2[CORDIC_W-1];
   wire [CORDIC_W-1:0] envelope_sum = early_reg + late_reg;
   wire [CORDIC_W-1:0] envelope_difference = early_reg - late_reg;
   wire                cordic_start = (step_reg == {STEP_COUNT_W{1'b0}}) &&
       (state_reg == ST_PLL || state_reg == ST_FLL || state_reg == ST_EARLY ||
        state_reg == ST_LATE || state_reg == ST_DIVIDE);
-  reg  [CORDIC_W-1:0] cordic_x;
-  reg  [CORDIC_W-1:0] cordic_y;
+  reg [CORDIC_W-1:0] cordic_x;
+  reg [CORDIC_W-1:0] cordic_y;
 
   always @(*) begin
     cordic_x = scaled0;
@@ -400,21 +400,21 @@ module sacq_trk_loop (
   end
 
   // multiplier program
-  reg  [  ANGLE_W-1:0] theta_reg;
-  reg  [  ANGLE_W-1:0] phi_reg;
-  reg  [  ANGLE_W-1:0] d_reg;
-  reg                  alu_issue;
-  reg                  alu_first;
-  reg                  alu_negate;
-  reg  [  SHIFT_W-1:0] alu_shift;
-  reg  [      A_W-1:0] alu_a;
-  reg  [      B_W-1:0] alu_b;
+  reg  [   ANGLE_W-1:0] theta_reg;
+  reg  [   ANGLE_W-1:0] phi_reg;
+  reg  [   ANGLE_W-1:0] d_reg;
+  reg                   alu_issue;
+  reg                   alu_first;
+  reg                   alu_negate;
+  reg  [   SHIFT_W-1:0] alu_shift;
+  reg  [       A_W-1:0] alu_a;
+  reg  [       B_W-1:0] alu_b;
   reg  [EXPONENT_W-1:0] exponent_num_reg;
   reg  [EXPONENT_W-1:0] exponent_den_reg;
-  wire [STEP_W-1:0] w_step = w_state[FREQ_W-1:FREQ_SHIFT];
-  wire [HALF_S1_W-1:0] s1_low = s1_state[HALF_S1_W-1:0];
-  wire [HALF_S1_W-1:0] s1_high = s1_state[CN0_S1_W-1:HALF_S1_W];
-  wire [EXPONENT_W:0] exponent_difference = {1'b0, exponent_num_reg} - {1'b0, exponent_den_reg};
+  wire [    STEP_W-1:0] w_step = w_state[FREQ_W-1:FREQ_SHIFT];
+  wire [ HALF_S1_W-1:0] s1_low = s1_state[HALF_S1_W-1:0];
+  wire [ HALF_S1_W-1:0] s1_high = s1_state[CN0_S1_W-1:HALF_S1_W];
+  wire [  EXPONENT_W:0] exponent_difference = {1'b0, exponent_num_reg} - {1'b0, exponent_den_reg};
 
   function [A_W-1:0] signed_a;
     input [ANGLE_W-1:0] value;
@@ -762,11 +762,11 @@ module sacq_trk_loop (
           if (cordic_done) begin
             step_reg <= {STEP_COUNT_W{1'b0}};
             case (state_reg)
-              ST_PLL: state_reg <= ST_CROSS;
-              ST_FLL: state_reg <= ST_EARLY;
+              ST_PLL:   state_reg <= ST_CROSS;
+              ST_FLL:   state_reg <= ST_EARLY;
               ST_EARLY: state_reg <= ST_LATE;
-              ST_LATE: state_reg <= ST_DIVIDE;
-              default: state_reg <= ST_PRODUCTS;
+              ST_LATE:  state_reg <= ST_DIVIDE;
+              default:  state_reg <= ST_PRODUCTS;
             endcase
           end
         end
@@ -826,11 +826,11 @@ module sacq_trk_loop (
   always @(posedge fe_gclk) begin
     if (cordic_done) begin
       case (state_reg)
-        ST_PLL: theta_reg <= cordic_angle;
-        ST_FLL: phi_reg <= cordic_angle;
+        ST_PLL:   theta_reg <= cordic_angle;
+        ST_FLL:   phi_reg <= cordic_angle;
         ST_EARLY: early_reg <= cordic_magnitude;
-        ST_LATE: late_reg <= cordic_magnitude;
-        default: d_reg <= cordic_angle;
+        ST_LATE:  late_reg <= cordic_magnitude;
+        default:  d_reg <= cordic_angle;
       endcase
     end
     if (state_reg == ST_CROSS && step_reg == 5'd3) begin
@@ -841,9 +841,9 @@ module sacq_trk_loop (
     end
     if (state_reg == ST_PRODUCTS) begin
       case (step_reg)
-        5'd4: carrier_reg <= carrier_next;
-        5'd7: code_reg <= CODE_BASE + sum_high26;
-        5'd8: code_reg <= code_reg + sum_high16;
+        5'd4:  carrier_reg <= carrier_next;
+        5'd7:  code_reg <= CODE_BASE + sum_high26;
+        5'd8:  code_reg <= code_reg + sum_high16;
         5'd12: nbp_reg <= sum[NBP_W-1:0];
         5'd16: ok_reg <= (ld_scaled >= sum_signed);
         5'd18: bad_reg <= (ld_scaled < sum_signed);
@@ -887,7 +887,7 @@ module sacq_trk_loop (
     end
     if (state_reg == ST_PRODUCTS) begin
       case (step_reg)
-        5'd3: loop_reg[W_LSB+:FREQ_W] <= w_next;
+        5'd3:  loop_reg[W_LSB+:FREQ_W] <= w_next;
         5'd10: loop_reg[LD_LSB+:LD_W] <= ld_next;
         5'd12: loop_reg[LP_LSB+:LD_W] <= lp_next;
         default: begin
@@ -930,13 +930,25 @@ module sacq_trk_loop (
   end
 
   // result word
-  reg [RES_W-1:0] result_reg;
-  wire [MS_W-1:0] position = synced_state ? best_state : {MS_W{1'b0}};
+  reg  [RES_W-1:0] result_reg;
+  wire [ MS_W-1:0] position = synced_state ? best_state : {MS_W{1'b0}};
 
   always @(posedge fe_gclk) begin
     if (last_write && state_reg == ST_WRITE) begin
-      result_reg <= {bit_index_reg, bit_value_reg, bit_valid_reg, lost_reg, cn0_state, position,
-                     synced_state, ok_reg, track_state, generation_reg, code_reg, carrier_reg};
+      result_reg <= {
+        bit_index_reg,
+        bit_value_reg,
+        bit_valid_reg,
+        lost_reg,
+        cn0_state,
+        position,
+        synced_state,
+        ok_reg,
+        track_state,
+        generation_reg,
+        code_reg,
+        carrier_reg
+      };
     end
   end
 

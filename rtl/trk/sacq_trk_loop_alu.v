@@ -17,12 +17,12 @@ module sacq_trk_loop_alu (
   localparam integer SUM_W = 58;
 
   // operands
-  reg                valid_reg;
-  reg                first_reg;
-  reg                negate_reg;
-  reg [ SHIFT_W-1:0] shift_reg;
-  reg [     A_W-1:0] a_reg;
-  reg [     B_W-1:0] b_reg;
+  reg               valid_reg;
+  reg               first_reg;
+  reg               negate_reg;
+  reg [SHIFT_W-1:0] shift_reg;
+  reg [    A_W-1:0] a_reg;
+  reg [    B_W-1:0] b_reg;
 
   always @(posedge fe_gclk) begin
     if (!fe_rst_n) begin
@@ -46,7 +46,7 @@ module sacq_trk_loop_alu (
   wire signed [PRODUCT_W-1:0] product = $signed(a_reg) * $signed(b_reg);
   wire signed [SUM_W-1:0] product_wide = {{(SUM_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product};
   wire signed [SUM_W-1:0] term = product_wide <<< shift_reg;
-  reg  signed [SUM_W-1:0] sum_reg;
+  reg signed [SUM_W-1:0] sum_reg;
   wire signed [SUM_W-1:0] base = first_reg ? {SUM_W{1'b0}} : sum_reg;
 
   always @(posedge fe_gclk) begin

@@ -1,17 +1,17 @@
 module sacq_trk_loop_checker (
-    input wire          clk,
-    input wire          rst_n,
-    input wire [  11:0] ch_req,
-    input wire [  23:0] ch_req_kind,
-    input wire [  11:0] take,
-    input wire [  11:0] done,
-    input wire [  11:0] res_valid,
-    input wire          busy,
-    input wire [ 287:0] config_words,
-    input wire [   3:0] state,
-    input wire [   3:0] channel,
-    input wire          ram_access,
-    input wire          awake
+    input wire         clk,
+    input wire         rst_n,
+    input wire [ 11:0] ch_req,
+    input wire [ 23:0] ch_req_kind,
+    input wire [ 11:0] take,
+    input wire [ 11:0] done,
+    input wire [ 11:0] res_valid,
+    input wire         busy,
+    input wire [287:0] config_words,
+    input wire [  3:0] state,
+    input wire [  3:0] channel,
+    input wire         ram_access,
+    input wire         awake
 );
 
   `include "sacq_trk_defs.vh"
@@ -111,17 +111,19 @@ module sacq_trk_loop_checker (
 endmodule
 
 bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
-    .clk         (fe_gclk),
-    .rst_n       (fe_rst_n),
-    .ch_req      (ch_req),
-    .ch_req_kind (ch_req_kind),
-    .take        (take),
-    .done        (done),
-    .res_valid   (res_valid),
-    .busy        (busy),
-    .config_words({if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time, pull_in_cfg, cn0_cfg}),
-    .state       (state_reg),
-    .channel     (channel_reg),
-    .ram_access  (read_issue || write_issue),
-    .awake       (awake)
+    .clk(fe_gclk),
+    .rst_n(fe_rst_n),
+    .ch_req(ch_req),
+    .ch_req_kind(ch_req_kind),
+    .take(take),
+    .done(done),
+    .res_valid(res_valid),
+    .busy(busy),
+    .config_words({
+      if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time, pull_in_cfg, cn0_cfg
+    }),
+    .state(state_reg),
+    .channel(channel_reg),
+    .ram_access(read_issue || write_issue),
+    .awake(awake)
 );

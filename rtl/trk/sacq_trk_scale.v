@@ -23,8 +23,15 @@ module sacq_trk_scale (
     end
   endfunction
 
-  wire [VALUE_W-1:0] magnitudes = magnitude_of(value0) | magnitude_of(value1) |
-      magnitude_of(value2) | magnitude_of(value3);
+  wire [VALUE_W-1:0] magnitudes = magnitude_of(
+      value0
+  ) | magnitude_of(
+      value1
+  ) | magnitude_of(
+      value2
+  ) | magnitude_of(
+      value3
+  );
 
   // bit length of the largest magnitude
   reg [LENGTH_W-1:0] length;

@@ -8,24 +8,24 @@ module tb_trk_loop;
     input int no_bits
   );
   import "DPI-C" function void trk_loop_dump(
-    input int channel,
-    input int if_step,
-    input int pll_pull_in,
-    input int pll_track,
-    input int fll_gain,
-    input int dll_gain,
-    input int lock_cfg,
-    input int lock_time,
-    input int pull_in_cfg,
-    input int cn0_cfg,
-    input int generation,
-    input int ms,
-    input int ie,
-    input int qe,
-    input int ip,
-    input int qp,
-    input int il,
-    input int ql,
+    input  int channel,
+    input  int if_step,
+    input  int pll_pull_in,
+    input  int pll_track,
+    input  int fll_gain,
+    input  int dll_gain,
+    input  int lock_cfg,
+    input  int lock_time,
+    input  int pull_in_cfg,
+    input  int cn0_cfg,
+    input  int generation,
+    input  int ms,
+    input  int ie,
+    input  int qe,
+    input  int ip,
+    input  int qp,
+    input  int il,
+    input  int ql,
     output int word0,
     output int word1,
     output int word2,
@@ -181,7 +181,8 @@ module tb_trk_loop;
   function automatic void fail(string text);
     errors++;
     if (errors <= print_limit) $display("ERROR at cycle %0d: %s", cycle, text);
-    else if (errors == print_limit + 1) $display("ERROR: further errors are counted but not printed");
+    else if (errors == print_limit + 1)
+      $display("ERROR: further errors are counted but not printed");
   endfunction
 
   function automatic void check(bit ok, string text);
@@ -234,8 +235,12 @@ module tb_trk_loop;
     pll_track = chance(30) ? PLL_TRACK_RESET : random32();
     fll_gain = chance(30) ? FLL_GAIN_RESET : random32();
     dll_gain = chance(30) ? DLL_GAIN_RESET : random32();
-    lock_cfg = {12'd0, 4'(chance(70) ? random_range(0, 6) : random_range(0, 15)), 8'(random_range(0, 255)),
-                8'(random_range(0, 255))};
+    lock_cfg = {
+      12'd0,
+      4'(chance(70) ? random_range(0, 6) : random_range(0, 15)),
+      8'(random_range(0, 255)),
+      8'(random_range(0, 255))
+    };
     if (chance(30)) lock_cfg = LOCK_CFG_RESET;
     lock_time = {16'(random_range(0, 40)), 16'(random_range(0, 12))};
     pull_in_cfg = {8'd0, 8'(random_range(0, 6)), 16'(random_range(0, 300))};
@@ -271,19 +276,19 @@ module tb_trk_loop;
     for (int k = 0; k < 6; k++) fields[k] = sums[k];
     fields[6] = ch_generation[c];
     fields[7] = ch_ms[c];
-    ch_ms[c] = (ch_ms[c] == MS_PER_BIT - 1) ? 0 : ch_ms[c] + 1;
+    ch_ms[c]  = (ch_ms[c] == MS_PER_BIT - 1) ? 0 : ch_ms[c] + 1;
   endfunction
 
   function automatic logic [DUMP_W-1:0] pack_dump(int fields[8]);
     logic [DUMP_W-1:0] word;
-    word[DUMP_IE_LSB+:ACC_W] = fields[0][ACC_W-1:0];
-    word[DUMP_QE_LSB+:ACC_W] = fields[1][ACC_W-1:0];
-    word[DUMP_IP_LSB+:ACC_W] = fields[2][ACC_W-1:0];
-    word[DUMP_QP_LSB+:ACC_W] = fields[3][ACC_W-1:0];
-    word[DUMP_IL_LSB+:ACC_W] = fields[4][ACC_W-1:0];
-    word[DUMP_QL_LSB+:ACC_W] = fields[5][ACC_W-1:0];
+    word[DUMP_IE_LSB+:ACC_W]  = fields[0][ACC_W-1:0];
+    word[DUMP_QE_LSB+:ACC_W]  = fields[1][ACC_W-1:0];
+    word[DUMP_IP_LSB+:ACC_W]  = fields[2][ACC_W-1:0];
+    word[DUMP_QP_LSB+:ACC_W]  = fields[3][ACC_W-1:0];
+    word[DUMP_IL_LSB+:ACC_W]  = fields[4][ACC_W-1:0];
+    word[DUMP_QL_LSB+:ACC_W]  = fields[5][ACC_W-1:0];
     word[DUMP_GEN_LSB+:GEN_W] = fields[6][GEN_W-1:0];
-    word[DUMP_MS_LSB+:MS_W] = fields[7][MS_W-1:0];
+    word[DUMP_MS_LSB+:MS_W]   = fields[7][MS_W-1:0];
     return word;
   endfunction
 
@@ -294,10 +299,19 @@ module tb_trk_loop;
   function automatic string result_text(logic [RES_W-1:0] word);
     return $sformatf(
         "carrier %08h code %08h gen %0d track %0d lock %0d sync %0d position %0d cn0 %0d loss %0d bit %0d/%0d index %0d",
-        word[RES_CARRIER_LSB+:STEP_W], word[RES_CODE_LSB+:STEP_W], word[RES_GEN_LSB+:GEN_W],
-        word[RES_TRACK_BIT], word[RES_LOCK_BIT], word[RES_SYNC_BIT], word[RES_POSITION_LSB+:MS_W],
-        word[RES_CN0_LSB+:CN0_W], word[RES_LOSS_BIT], word[RES_BIT_VALID_BIT], word[RES_BIT_BIT],
-        word[RES_INDEX_LSB+:BIT_INDEX_W]);
+        word[RES_CARRIER_LSB+:STEP_W],
+        word[RES_CODE_LSB+:STEP_W],
+        word[RES_GEN_LSB+:GEN_W],
+        word[RES_TRACK_BIT],
+        word[RES_LOCK_BIT],
+        word[RES_SYNC_BIT],
+        word[RES_POSITION_LSB+:MS_W],
+        word[RES_CN0_LSB+:CN0_W],
+        word[RES_LOSS_BIT],
+        word[RES_BIT_VALID_BIT],
+        word[RES_BIT_BIT],
+        word[RES_INDEX_LSB+:BIT_INDEX_W]
+    );
   endfunction
 
   // requests
@@ -309,8 +323,8 @@ module tb_trk_loop;
 
   task automatic start_channel(int c);
     logic [STEP_W-1:0] doppler;
-    doppler = chance(70) ? STEP_W'(TRK_DOPPLER_STEP_250HZ * random_range(-20, 20) + random_range(-300, 300)) :
-        random32();
+    doppler = chance(70) ? STEP_W
+        '(TRK_DOPPLER_STEP_250HZ * random_range(-20, 20) + random_range(-300, 300)) : random32();
     ch_generation[c] = (ch_generation[c] + 1) % 16;
     ch_no_bits[c] = chance(no_bits_percent);
     ch_realistic[c] = chance(realistic_percent);
@@ -390,7 +404,8 @@ module tb_trk_loop;
       end
 
       if (done[c]) begin
-        check(ch_req[c] && ch_kind[c] != REQ_DUMP, $sformatf("done of channel %0d without a start or stop", c));
+        check(ch_req[c] && ch_kind[c] != REQ_DUMP, $sformatf(
+              "done of channel %0d without a start or stop", c));
         if (ch_state[c] == CH_STATE_STARTING) begin
           trk_loop_seed(c, int'(ch_seed_doppler[c*STEP_W+:STEP_W]), int'(ch_no_bits[c]));
           for (int k = 0; k < 8; k++) last_fields[c][k] = 0;
@@ -412,7 +427,8 @@ module tb_trk_loop;
           expected = expect_word[c][slot];
           latency = cycle - expect_take[c][slot];
           if (latency > worst_dump) worst_dump = latency;
-          check(latency <= DUMP_LIMIT, $sformatf("channel %0d result %0d cycles after its take", c, latency));
+          check(latency <= DUMP_LIMIT, $sformatf(
+                "channel %0d result %0d cycles after its take", c, latency));
           check(!$isunknown(res_data), $sformatf("channel %0d result has unknown bits", c));
           checks++;
           results_checked++;
@@ -421,16 +437,19 @@ module tb_trk_loop;
             if (mismatch_prints < print_limit) begin
               mismatch_prints++;
               fields = expect_previous[c][slot];
-              $display("  previous dump: ie %0d qe %0d ip %0d qp %0d il %0d ql %0d ms %0d, seed %08h no_bits %0d",
-                       fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[7],
-                       ch_seed_doppler[c*STEP_W+:STEP_W], ch_no_bits[c]);
+              $display(
+                  "  previous dump: ie %0d qe %0d ip %0d qp %0d il %0d ql %0d ms %0d, seed %08h no_bits %0d",
+                  fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[7],
+                  ch_seed_doppler[c*STEP_W+:STEP_W], ch_no_bits[c]);
               fields = expect_fields[c][slot];
-              $display("  dump %0d of channel %0d: ie %0d qe %0d ip %0d qp %0d il %0d ql %0d gen %0d ms %0d",
-                       ch_dumps[c], c, fields[0], fields[1], fields[2], fields[3], fields[4], fields[5],
-                       fields[6], fields[7]);
-              $display("  config: if_step %08h pll %08h %08h fll %08h dll %08h lock %08h time %08h pull %08h cn0 %08h",
-                       if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time, pull_in_cfg,
-                       cn0_cfg);
+              $display(
+                  "  dump %0d of channel %0d: ie %0d qe %0d ip %0d qp %0d il %0d ql %0d gen %0d ms %0d",
+                  ch_dumps[c], c, fields[0], fields[1], fields[2], fields[3], fields[4], fields[5],
+                  fields[6], fields[7]);
+              $display(
+                  "  config: if_step %08h pll %08h %08h fll %08h dll %08h lock %08h time %08h pull %08h cn0 %08h",
+                  if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time,
+                  pull_in_cfg, cn0_cfg);
               $display("  expected %s", result_text(expected));
               $display("  seen     %s", result_text(res_data));
             end
@@ -457,8 +476,9 @@ module tb_trk_loop;
     for (int c = 0; c < CH; c++) begin
       if (take[c] || done[c]) continue;
       if (req_next[c]) begin
-        if (ch_state[c] == CH_STATE_RUNNING &&
-            (stopping_all || (activity && random_range(0, 99999) < stop_permille))) begin
+        if (ch_state[c] == CH_STATE_RUNNING && (stopping_all || (activity && random_range(
+                0, 99999
+            ) < stop_permille))) begin
           stop_waiting(c);
         end
         continue;
@@ -493,8 +513,17 @@ module tb_trk_loop;
     @(posedge clk);
     cycle++;
     if (debug_from >= 0 && cycle >= debug_from && (|{take, done, res_valid, ch_req}))
-      $display("%0d: req %h kind %h take %h done %h res %h state %p busy %b", cycle, ch_req, ch_req_kind, take, done,
-               res_valid, ch_state, busy);
+      $display(
+          "%0d: req %h kind %h take %h done %h res %h state %p busy %b",
+          cycle,
+          ch_req,
+          ch_req_kind,
+          take,
+          done,
+          res_valid,
+          ch_state,
+          busy
+      );
     observe();
     act();
     drive();
@@ -522,7 +551,8 @@ module tb_trk_loop;
       tick();
       waited++;
     end while ((any_channel_busy() || !all_quiet()) && waited < IDLE_LIMIT);
-    check(!any_channel_busy() && all_quiet(), $sformatf("engine not idle %0d cycles after stopping", waited));
+    check(!any_channel_busy() && all_quiet(), $sformatf(
+          "engine not idle %0d cycles after stopping", waited));
     stopping_all = 1'b0;
   endtask
 
@@ -540,7 +570,7 @@ module tb_trk_loop;
     int waited;
     int fields[8];
     activity = 1'b0;
-    dumping = 1'b0;
+    dumping  = 1'b0;
     for (int c = 0; c < CH; c++) begin
       if (ch_state[c] == CH_STATE_IDLE) start_channel(c);
     end
@@ -562,9 +592,9 @@ module tb_trk_loop;
       request(c, REQ_DUMP);
     end
     drive();
-    issued = cycle + 1;
+    issued  = cycle + 1;
     dumping = 1'b0;
-    waited = 0;
+    waited  = 0;
     do begin
       tick();
       waited++;
@@ -672,8 +702,8 @@ module tb_trk_loop;
 
     $display("tb_trk_loop: %0d results checked, %0d seeds, %0d stops, %0d losses, %0d bursts",
              results_checked, seeds, stops, losses, bursts);
-    $display("tb_trk_loop: results in track %0d, synchronized %0d, with a bit %0d",
-             tracks_seen, syncs_seen, bits_seen);
+    $display("tb_trk_loop: results in track %0d, synchronized %0d, with a bit %0d", tracks_seen,
+             syncs_seen, bits_seen);
     $display("tb_trk_loop: worst dump %0d cycles from take to result, worst burst %0d cycles",
              worst_dump, worst_burst);
     $display("tb_trk_loop: %0d checks, %0d errors", checks, errors);
