@@ -110,6 +110,7 @@ module sacq_trk_loop (
   localparam integer STEP_COUNT_W = 5;
 
   // configuration fields
+  // the register bits above the fields and the log field's top bits carry nothing for the loop
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [            15:0] unused_config = {lock_cfg[31:20], cn0_cfg[15:12]};
   wire    [             7:0] unused_log = cn0_cfg[11:4];
@@ -278,6 +279,7 @@ module sacq_trk_loop (
       {channel_reg[CHANNEL_W-1:0], access_word[2:0]};
   wire [RAM_WIDTH-1:0] write_data = loop_reg[access_word*RAM_WIDTH+:RAM_WIDTH];
   wire [RAM_WIDTH-1:0] read_data;
+  // the RAM pins are for the bound checkers and a probe, the engine does not read them back
   /* verilator lint_off UNUSEDSIGNAL */
   wire ram_ce;
   wire ram_we;
