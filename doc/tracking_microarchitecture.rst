@@ -253,7 +253,7 @@ The reader fetches the nine words in the nine cycles after the take while the se
      - 10
      - Nine word writes, then ``res_valid``
 
-Every wide product is exact. ``aid`` and the threshold products take two partial products each, split at bit 16 of the wide operand, and ``S1^2`` takes three, split at bit 14. A dump therefore takes 130 cycles from its grant to the cycle after ``res_valid``, 120 without an estimate, and 4 more when the RAM wait applies. The take is 128 cycles before ``res_valid``. A start takes 12 cycles and a stop 4. With every channel's dump requested in one cycle the last result comes 12 x 130 + 4 = 1,564 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles.
+Every wide product is exact. ``aid`` and the threshold products take two partial products each, split at bit 16 of the wide operand, and ``S1^2`` takes three, split at bit 14. A dump therefore occupies the engine for 130 cycles from its grant to its ``res_valid`` cycle, 120 without an estimate, and 4 more when the RAM wait applies, and ``res_valid`` comes at most 128 cycles after ``take``. A start occupies 12 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes 12 x 130 + 4 = 1,564 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles.
 
 Power
 -----
