@@ -2,34 +2,40 @@ module tb_trk_loop;
 
   `include "sacq_trk_defs.vh"
 
-  import "DPI-C" function void trk_loop_seed(
+  import "DPI-C" function int trk_loop_seed(
     input int channel,
-    input int doppler_step,
-    input int no_bits
+    input int unsigned doppler_step
   );
-  import "DPI-C" function void trk_loop_dump(
-    input  int channel,
-    input  int if_step,
-    input  int pll_pull_in,
-    input  int pll_track,
-    input  int fll_gain,
-    input  int dll_gain,
-    input  int lock_cfg,
-    input  int lock_time,
-    input  int pull_in_cfg,
-    input  int cn0_cfg,
-    input  int generation,
-    input  int ms,
-    input  int ie,
-    input  int qe,
-    input  int ip,
-    input  int qp,
-    input  int il,
-    input  int ql,
-    output int word0,
-    output int word1,
-    output int word2,
-    output int word3
+  import "DPI-C" function int trk_loop_dump(
+    input int channel,
+    input int unsigned if_step,
+    input int unsigned pll_pull_in,
+    input int unsigned pll_track,
+    input int unsigned fll_gain,
+    input int unsigned dll_gain,
+    input int unsigned lock_cfg,
+    input int unsigned lock_time,
+    input int unsigned pull_in_cfg,
+    input int unsigned cn0_cfg,
+    input int generation,
+    input int ms,
+    input int ie,
+    input int qe,
+    input int ip,
+    input int qp,
+    input int il,
+    input int ql,
+    output int unsigned carrier,
+    output int unsigned code,
+    output int track,
+    output int phase_lock,
+    output int bit_sync,
+    output int bit_position,
+    output int cn0,
+    output int loss,
+    output int bit_valid,
+    output int bit_value,
+    output int bit_index
   );
 
   localparam integer CH = TRK_CHANNELS;
@@ -357,9 +363,11 @@ module tb_trk_loop;
   // outputs of one cycle
   task automatic observe();
     int c;
-    int word[4];
     int fields[8];
-    logic [127:0] expected_wide;
+    int unsigned carrier;
+    int unsigned code;
+    int generation;
+    int flags[9];
     logic [RES_W-1:0] expected;
     logic [DUMP_W-1:0] dump_word;
     int slot;
@@ -382,15 +390,55 @@ module tb_trk_loop;
           fields[5] = signed_sum(dump_word[DUMP_QL_LSB+:ACC_W]);
           fields[6] = int'(dump_word[DUMP_GEN_LSB+:GEN_W]);
           fields[7] = int'(dump_word[DUMP_MS_LSB+:MS_W]);
-          trk_loop_dump(c, if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time,
-                        pull_in_cfg, cn0_cfg, fields[6], fields[7], fields[0], fields[1], fields[2],
-                        fields[3], fields[4], fields[5], word[0], word[1], word[2], word[3]);
-          expected_wide = {word[3], word[2], word[1], word[0]};
+          generation = trk_loop_dump(
+              c,
+              if_step,
+              pll_pull_in,
+              pll_track,
+              fll_gain,
+              dll_gain,
+              lock_cfg,
+              lock_time,
+              pull_in_cfg,
+              cn0_cfg,
+              fields[6],
+              fields[7],
+              fields[0],
+              fields[1],
+              fields[2],
+              fields[3],
+              fields[4],
+              fields[5],
+              carrier,
+              code,
+              flags[0],
+              flags[1],
+              flags[2],
+              flags[3],
+              flags[4],
+              flags[5],
+              flags[6],
+              flags[7],
+              flags[8]
+          );
+          expected = '0;
+          expected[RES_CARRIER_LSB+:STEP_W] = carrier;
+          expected[RES_CODE_LSB+:STEP_W] = code;
+          expected[RES_GEN_LSB+:GEN_W] = generation[GEN_W-1:0];
+          expected[RES_TRACK_BIT] = flags[0][0];
+          expected[RES_LOCK_BIT] = flags[1][0];
+          expected[RES_SYNC_BIT] = flags[2][0];
+          expected[RES_POSITION_LSB+:MS_W] = flags[3][MS_W-1:0];
+          expected[RES_CN0_LSB+:CN0_W] = flags[4][CN0_W-1:0];
+          expected[RES_LOSS_BIT] = flags[5][0];
+          expected[RES_BIT_VALID_BIT] = flags[6][0];
+          expected[RES_BIT_BIT] = flags[7][0];
+          expected[RES_INDEX_LSB+:BIT_INDEX_W] = flags[8][BIT_INDEX_W-1:0];
           if (expect_count[c] == RING) begin
             fail($sformatf("channel %0d has %0d results in flight", c, RING));
           end else begin
             slot = (expect_head[c] + expect_count[c]) % RING;
-            expect_word[c][slot] = expected_wide[RES_W-1:0];
+            expect_word[c][slot] = expected;
             expect_take[c][slot] = cycle;
             expect_fields[c][slot] = fields;
             expect_previous[c][slot] = last_fields[c];
@@ -407,7 +455,8 @@ module tb_trk_loop;
         check(ch_req[c] && ch_kind[c] != REQ_DUMP, $sformatf(
               "done of channel %0d without a start or stop", c));
         if (ch_state[c] == CH_STATE_STARTING) begin
-          trk_loop_seed(c, int'(ch_seed_doppler[c*STEP_W+:STEP_W]), int'(ch_no_bits[c]));
+          // the model's seed takes no data-bits flag, so such a start is seeded like any other
+          check(trk_loop_seed(c, ch_seed_doppler[c*STEP_W+:STEP_W]) == 0, "model refused a seed");
           for (int k = 0; k < 8; k++) last_fields[c][k] = 0;
           seeds++;
           ch_state[c] = CH_STATE_RUNNING;
