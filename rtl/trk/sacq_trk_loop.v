@@ -156,8 +156,17 @@ module sacq_trk_loop (
 
   // The kind is read in the take cycle, because a stop can replace a waiting
   // dump request between the grant and the take.
-  wire                       take_valid = ch_req[channel_reg];
-  wire    [  REQ_KIND_W-1:0] take_kind = ch_req_kind[channel_reg*REQ_KIND_W+:REQ_KIND_W];
+  // The channel buses are padded to a power of two, so an index past the
+  // last channel reads zeros instead of an undefined value.
+  localparam integer CH_PAD = 1 << CHANNEL_W;
+  wire    [CH_PAD-1:0] req_padded = {{(CH_PAD - CH) {1'b0}}, ch_req};
+  wire    [CH_PAD*REQ_KIND_W-1:0] kind_padded = {{((CH_PAD - CH) * REQ_KIND_W) {1'b0}}, ch_req_kind};
+  wire    [CH_PAD*STEP_W-1:0] seed_padded = {{((CH_PAD - CH) * STEP_W) {1'b0}}, ch_seed_doppler};
+  wire    [CH_PAD-1:0] no_bits_padded = {{(CH_PAD - CH) {1'b0}}, ch_seed_no_bits};
+  wire    [CH_PAD*DUMP_W-1:0] dump_padded = {{((CH_PAD - CH) * DUMP_W) {1'b0}}, ch_dump};
+
+  wire                       take_valid = req_padded[channel_reg];
+  wire    [  REQ_KIND_W-1:0] take_kind = kind_padded[channel_reg*REQ_KIND_W+:REQ_KIND_W];
 
   // round-robin arbiter, starting after the channel served last
   reg     [   CHANNEL_W-1:0] grant_channel;
@@ -218,7 +227,10 @@ module sacq_trk_loop (
   wire [CN0_S2_W-1:0] s2_state = loop_reg[S2_LSB+:CN0_S2_W];
   wire [COUNT_CN0_W-1:0] cn0_count_state = loop_reg[CN0_COUNT_LSB+:COUNT_CN0_W];
   wire [CN0_W-1:0] cn0_state = loop_reg[CN0_LSB+:CN0_W];
-  wire [HIST_W-1:0] bin_state = loop_reg[HIST_LSB+ms_reg*HIST_W+:HIST_W];
+  localparam integer BINS_PAD = 1 << MS_W;
+  wire [BINS_PAD*HIST_W-1:0] bins_padded = {{((BINS_PAD - MS_PER_BIT) * HIST_W) {1'b0}},
+      loop_reg[HIST_LSB+:MS_PER_BIT*HIST_W]};
+  wire [HIST_W-1:0] bin_state = bins_padded[ms_reg*HIST_W+:HIST_W];
 
   // gains of the mode before the dump
   wire [GAIN_W-1:0] k1 = track_state ? k1_track : k1_pull_in;
@@ -277,7 +289,9 @@ module sacq_trk_loop (
   wire [WORD_W-1:0] access_word = write_issue ? step_reg[WORD_W-1:0] : read_word_reg;
   wire [RAM_ADDR_W-1:0] access_addr = (access_word == LAST_WORD) ? {3'b110, channel_reg} :
       {channel_reg[CHANNEL_W-1:0], access_word[2:0]};
-  wire [RAM_WIDTH-1:0] write_data = loop_reg[access_word*RAM_WIDTH+:RAM_WIDTH];
+  localparam integer WORDS_PAD = 1 << WORD_W;
+  wire [WORDS_PAD*RAM_WIDTH-1:0] words_padded = {{((WORDS_PAD - WORDS) * RAM_WIDTH) {1'b0}}, loop_reg};
+  wire [RAM_WIDTH-1:0] write_data = words_padded[access_word*RAM_WIDTH+:RAM_WIDTH];
   wire [RAM_WIDTH-1:0] read_data;
   // the RAM pins are for the bound checkers and a probe, the engine does not read them back
   /* verilator lint_off UNUSEDSIGNAL */
@@ -707,12 +721,12 @@ module sacq_trk_loop (
   );
 
   // seeded state
-  wire [STEP_W-1:0] seed_doppler = ch_seed_doppler[channel_reg*STEP_W+:STEP_W];
+  wire [STEP_W-1:0] seed_doppler = seed_padded[channel_reg*STEP_W+:STEP_W];
   wire [STATE_W-1:0] seed_state = ({{(STATE_W - FREQ_W) {1'b0}}, seed_doppler, {FREQ_SHIFT{1'b0}}}) |
-      ({{(STATE_W - 1) {1'b0}}, ch_seed_no_bits[channel_reg]} << NO_BITS_BIT);
+      ({{(STATE_W - 1) {1'b0}}, no_bits_padded[channel_reg]} << NO_BITS_BIT);
 
   // sequencer
-  wire [DUMP_W-1:0] dump_word = ch_dump[channel_reg*DUMP_W+:DUMP_W];
+  wire [DUMP_W-1:0] dump_word = dump_padded[channel_reg*DUMP_W+:DUMP_W];
   wire ram_step = (state_reg == ST_SEED || state_reg == ST_WRITE);
   wire last_write = write_issue && (step_reg[WORD_W-1:0] == LAST_WORD);
 
