@@ -51,7 +51,7 @@ help:
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --default-language 1800-2017 +1364-2005ext+v -I$(INCLUDE_DIR)
 SLANG_LINT := $(SLANG) -q -I$(INCLUDE_DIR) -Wextra -Werror --suppress-warnings rtl/models
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS) $(TRK_BUILDS)) $(addprefix lint-slang-,$(BUILDS) $(TRK_BUILDS))
 
 lint-verilator-%: FORCE
 	@echo "lint: verilator $*"
