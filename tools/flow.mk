@@ -29,7 +29,7 @@ define elab_check
 		--record $(3)/run.json --fail '$(GATESYN_LINT_FAILURE)' --empty $(3)/latch.txt --exists $(3)/seq.txt
 endef
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(TRK_BUILDS))
 
 elab-%: FORCE
 	$(call elab_check,$*,rtl/$*.f,$(ELAB_DIR)/$*)
