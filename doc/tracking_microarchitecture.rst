@@ -75,6 +75,32 @@ On the front-end side the bridge drives the register port and the hit port below
    * - ``hit_take``
      - One-cycle pulse from the handoff: it has copied the fields
 
+Accesses alternate between two request and acknowledge pairs (lanes 0 and 1), and both halves start at lane 0 after every hold. An access raises its lane's request once that lane's acknowledge is seen low, so the next access can start while the previous lane still returns to zero. The front-end half serves the lanes in turn. It issues ``reg_req`` when the expected lane's request is seen, loads ``reg_rdata`` and ``reg_slverr`` into held registers at ``reg_resp`` and raises that lane's acknowledge in the same edge. The bus half copies the held answer when it sees the acknowledge and asserts ``PREADY`` in the next cycle. An access therefore never waits for the previous one to return to zero, and back-to-back accesses meet the specification's completion bound.
+
+The hit crossing has one request and acknowledge pair. The front-end half raises ``hit_valid`` when it sees the request and raises the acknowledge after ``hit_take``. The bus half pulses ``s_hit_ready`` in the cycle after it sees the acknowledge and lowers the request in the same edge.
+
+Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front-end hold is asserted while either the front-end reset or the front end's copy of the bus reset is asserted. The bus hold is asserted while the bus reset or the bus side's copy of the front-end reset is asserted, and also until the front-end hold has been seen low through a two-stage synchronizer, which is reset to the held state. A hold clears that half's requests, acknowledges, lane pointers and synchronizers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Front-end reset while an access waits
+     - The bus side's copy falls asynchronously, so ``PREADY`` and ``PSLVERR`` are driven in the same cycle with read data 0, and the request is cleared at the next ``clk`` edge
+   * - Access while the front end is in reset
+     - ``PREADY`` and ``PSLVERR`` in the first cycle of the access phase. These two outputs are combinational from ``PSEL``, ``PENABLE`` and a reset flop
+   * - First access after a front-end reset
+     - It waits without an error until the bus hold is released, two or three ``clk`` cycles after the front end's own release
+   * - Bus reset during an access
+     - The front-end half drops its acknowledges and ``hit_valid`` and returns to lane 0. An access or hit already passed to the registers or the handoff has acted
+   * - First access after a bus reset
+     - It waits until the front-end half has been held and released, then proceeds normally
+
+``hit_valid`` falls without ``hit_take`` only while the front-end half is held for a bus reset. The bus half can offer a new hit once it leaves its hold, and a hit kept across the reset could be taken with fields from both.
+
+The held buses (``reg_*``, ``hit_*`` and the front end's held answer) change only while no request or acknowledge that covers them is seen by the other side, and they are stable at least two cycles of the receiving clock before they are used. Synthesis can treat the paths from these registers into the other clock as false paths, the same way as the synchronizer inputs.
+
 Registers
 ---------
 
@@ -97,6 +123,16 @@ The measurement bank latches, in the cycle of a tick's count, every channel's ``
      - One-cycle pulses from the handoff when it drops a hit, one reason each
    * - ``ch_stop``
      - One-hot one-cycle pulse of a ``CH_CMD`` stop
+
+The response register loads the read data (0 for a write) and the error at the end of the ``reg_req`` cycle. ``PSLVERR`` is raised for a write whose ``reg_strb_ok`` is low, for a ``CH_CMD`` write whose ``CHANNEL`` is 12 or above, and for a write of a loop register while any bit of ``STATUS.BUSY`` is set. A channel is busy while its ``STATE`` is non-zero or its ``STOPPING`` bit is set. Registers with unused bits store the written value masked to their fields, so reads and the configuration outputs show zeros there.
+
+The next periodic tick is held as a 64-bit count. It is reset to ``MEAS_PERIOD``'s reset value, advanced by ``MEAS_PERIOD`` at each periodic tick and set to ``N + 1 + MEAS_PERIOD`` by a write in the cycle of count ``N``. A tick happens in a cycle whose count equals it (while ``MEAS_PERIOD`` is not 0) or in the cycle of a registered measurement request. The measurement bank is a flat set of registers, ``CH_STATUS`` and the ``meas`` bus of every channel, loaded only at a tick and not reset. A flag set by the first tick after the front-end reset makes every ``MEAS_*`` channel register read 0 before it. The read mux decodes the full address in one cycle, and the channel registers select the channel from address bits [9:6] and the word from bits [5:0].
+
+The bit FIFO (``sacq_trk_bit_fifo``) holds 32 entries of 21 bits (channel, bit and index) in flops and expands them to the entry layout at its output. In each cycle a pop is applied first. Each offering channel gets a rank, the number of lower channels offering in the same cycle, and it is written to slot ``write pointer + rank`` when its rank is below the free space after the pop. The rest are counted as dropped. The FIFO reports its level, the head entry (0 when empty), the level event and the number dropped in the cycle.
+
+``DROP_COUNTS`` and ``FIFO_DROPS`` saturate at 255. A clearing write sets a counter to 0 before the increments of the same cycle are added, so a drop in the cycle of the clear leaves the count of that cycle. ``IRQ_STATUS`` and ``FLAGS`` take ``(old & ~cleared) | events``.
+
+``CH_CMD`` with both ``START`` and ``STOP`` makes a stop only. ``sw_start_g2``, ``sw_start_sample``, ``sw_start_code`` and ``sw_start_carrier`` are the ``START_*`` registers as stored, and they cannot change in the cycle of the ``sw_start`` pulse because no other access can act there.
 
 Handoff
 -------
@@ -153,9 +189,107 @@ A stopping channel becomes idle at the edge that ends the cycle of count ``N + U
 Loop engine
 -----------
 
-The engine serves the channels' requests in round-robin order, one at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state and a stop marks the state free, each answered with ``done``. The datapath has one CORDIC unit that runs one vectoring or division step per cycle, one signed multiplier of one product per cycle, and a leading-one and shift unit for the scaling and the logarithm. The state RAM is one single-port ``sacq_ram_sp`` of ``CHANNELS`` rows, read and written by the engine alone.
+The engine is a sequencer over a datapath of five units, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
 
-With every channel's epoch in one cycle the twelve dumps must be done within ``UPDATE_LAG x 3 / 4 = 3,072`` cycles, so a dump, RAM access included, takes at most 256 cycles. ``busy`` is high while the engine holds a request or a result, and it drives the engine's clock gate.
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``sacq_trk_loop``
+     - Arbiter, sequencer, loop state register, state RAM port, C/N0 sums and estimate, and result register
+   * - ``sacq_trk_loop_update``
+     - Next values of the lock counters and mode, the bit synchronizer and the data bits
+   * - ``sacq_trk_cordic``
+     - Vectoring with the zero-vector rule and the quarter-turn pre-rotation, and the 16-step division, one step per cycle
+   * - ``sacq_trk_loop_alu``
+     - A 25 by 18 bit signed multiplier with a 58-bit accumulator that adds or subtracts the shifted product, one product per cycle
+   * - ``sacq_trk_scale``
+     - Leading-one detection over up to four values and their common barrel shift to 20 significant bits
+   * - ``sacq_trk_log``, ``sacq_trk_log_table``
+     - Exponent and table term of ``L(u)``, the table generated by ``rtl/trk/gen_log_table.py``
+
+Requests
+~~~~~~~~
+
+The arbiter grants the lowest requesting channel above the one served last, wrapping to channel 0. The grant registers the channel, and the next cycle is the take cycle: ``take`` is high for that channel, the request kind is read and the dump word or the seed is copied. The kind is read in the take cycle and not at the grant, because a stop can replace a waiting dump request in between. A start ends with ``done`` after its state is written, a stop with ``done`` in the cycle after its take, and a dump with ``res_valid`` after its state is written. ``res_data`` holds the last result until the next one. ``busy`` is high from the take cycle to the first idle cycle after the pulse that ends the request, so the clock gate stays open until the pulses have fallen.
+
+The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, and that the state RAM is accessed only while awake.
+
+State RAM
+~~~~~~~~~
+
+The loop state of a channel is 537 bits, held as nine 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w`` and word 8 is at ``96 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 576-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [55:0]
+     - ``W``
+   * - [73:56], [91:74]
+     - ``IPp``, ``QPp``
+   * - [131:92], [171:132]
+     - ``LD``, ``LP``
+   * - [187:172], [203:188], [219:204]
+     - ``pull_ms``, ``lock_count``, ``loss_count``
+   * - [220], [221], [222], [223]
+     - Track mode, synchronized, no data bits, ``bit_active``
+   * - [228:224], [236:229], [244:237]
+     - ``best`` (also ``BIT_POSITION`` once synchronized), ``best_count``, ``second``
+   * - [267:245], [283:268]
+     - ``bit_sum``, ``bit_index``
+   * - [311:284], [357:312], [368:358], [376:369]
+     - ``S1``, ``S2``, ``cn0_count``, ``CN0``
+   * - [536:377]
+     - Histogram, bin ``m`` at ``377 + 8 m``
+
+The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
+
+Dump sequence
+~~~~~~~~~~~~~
+
+The reader fetches the nine words in the nine cycles after the take while the sequencer runs the phase discriminator, which needs only the dump. The frequency products wait for the last word, which has always arrived by then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Work
+   * - Grant, take
+     - 2
+     - Arbitration, copy of the dump word, start of the state read
+   * - PLL
+     - 16
+     - Negation, scaling and vectoring of (``IP``, ``QP``), ``theta``
+   * - Cross
+     - 6
+     - ``cross`` and ``dot`` from four products
+   * - FLL
+     - 16
+     - Negation, scaling and vectoring of (``dot``, ``cross``), ``phi``
+   * - Early, late
+     - 32
+     - Common scaling of the four arms, then ``EM`` and ``LM``
+   * - Divide
+     - 18
+     - ``D``
+   * - Products
+     - 19
+     - ``W'``, ``C``, ``aid``, ``R``, ``NBD`` and ``NBP`` with ``LD'`` and ``LP'``, and the two threshold products for ``ok`` and ``bad``
+   * - Update
+     - 1
+     - Lock counters and mode, bit synchronizer, data bit, C/N0 sums
+   * - C/N0
+     - 10
+     - Only on the dump that makes an estimate: ``S1^2`` in three products, ``den``, both logarithms and ``197,283 (e_num - e_den)``
+   * - Write, result
+     - 10
+     - Nine word writes, then ``res_valid``
+
+Every wide product is exact. ``aid`` and the threshold products take two partial products each, split at bit 16 of the wide operand, and ``S1^2`` takes three, split at bit 14. A dump therefore occupies the engine for 130 cycles from its grant to its ``res_valid`` cycle, 120 without an estimate, and 4 more when the RAM wait applies, and ``res_valid`` comes at most 128 cycles after ``take``. A start occupies 12 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes 12 x 130 + 4 = 1,564 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles.
 
 Power
 -----

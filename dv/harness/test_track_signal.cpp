@@ -14,12 +14,9 @@ int passed = 0;
 int failed = 0;
 
 void check(bool condition, const char* name) {
-  if (condition) {
-    ++passed;
-  } else {
-    ++failed;
-    std::printf("FAIL %s\n", name);
-  }
+  std::printf("%-4s %s\n", condition ? "ok" : "FAIL", name);
+  if (condition) ++passed;
+  else ++failed;
 }
 
 // prints the measured value against its limit, then checks it
@@ -148,25 +145,25 @@ void test_codes() {
 }
 
 void test_normal() {
-  sacq::Random random(2024);
+  sacq::NoiseStream random(2024);
   const long count = 1 << 23;
-  const double limits[5] = {0.5, 1.0, 2.0, 3.0, 4.0};
-  long beyond[5] = {0, 0, 0, 0, 0};
+  const double limits[7] = {0.05, 0.25, 0.5, 1.0, 2.0, 3.0, 4.0};
+  long beyond[7] = {0, 0, 0, 0, 0, 0, 0};
   double sum = 0.0, square = 0.0, fourth = 0.0;
   for (long i = 0; i < count; ++i) {
-    const double x = sacq::standard_normal(random);
+    const double x = random.normal();
     sum += x;
     square += x * x;
     fourth += x * x * x * x;
-    for (int k = 0; k < 5; ++k) beyond[k] += std::fabs(x) >= limits[k];
+    for (int k = 0; k < 7; ++k) beyond[k] += std::fabs(x) >= limits[k];
   }
   check_within("normal mean", sum / count, 0.0, 5.0 / std::sqrt(count));
   check_within("normal variance", square / count, 1.0, 5.0 * std::sqrt(2.0 / count));
   check_within("normal fourth moment", fourth / count, 3.0, 5.0 * std::sqrt(96.0 / count));
-  for (int k = 0; k < 5; ++k) {
+  for (int k = 0; k < 7; ++k) {
     const double p = std::erfc(limits[k] / std::sqrt(2.0));
     char name[64];
-    std::snprintf(name, sizeof(name), "normal P(|x| >= %.1f)", limits[k]);
+    std::snprintf(name, sizeof(name), "normal P(|x| >= %.2f)", limits[k]);
     check_within(name, static_cast<double>(beyond[k]) / count, p, 5.0 * std::sqrt(p * (1.0 - p) / count));
   }
 }
@@ -570,7 +567,8 @@ void test_blocks() {
   size_t calls = 0;
   for (size_t first = 0; first < total;) {
     lcg = lcg * 1664525u + 1013904223u;
-    const size_t size = std::min<size_t>(total - first, 1 + (lcg >> 8) % 40000);
+    const size_t limit = (lcg >> 31) ? 40 : 30000;
+    const size_t size = std::min<size_t>(total - first, 1 + (lcg >> 8) % limit);
     pieces.generate(first, size, joined.data() + first);
     first += size;
     ++calls;
