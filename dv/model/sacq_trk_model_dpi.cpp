@@ -15,9 +15,9 @@ bool channel_ok(int channel) { return channel >= 0 && channel < kChannels; }
 extern "C" {
 
 // loop engine, one state per channel
-int trk_loop_seed(int channel, unsigned doppler_step) {
+int trk_loop_seed(int channel, unsigned doppler_step, int no_bits) {
   if (!channel_ok(channel)) return -1;
-  Model::loop_seed(states[channel], doppler_step);
+  Model::loop_seed(states[channel], doppler_step, no_bits != 0);
   return 0;
 }
 

@@ -12,7 +12,7 @@
 using namespace sacq::trk;
 
 extern "C" {
-int trk_loop_seed(int channel, unsigned doppler_step);
+int trk_loop_seed(int channel, unsigned doppler_step, int no_bits);
 int trk_loop_dump(int channel, unsigned if_step, unsigned pll_pull_in, unsigned pll_track, unsigned fll_gain,
                   unsigned dll_gain, unsigned lock_cfg, unsigned lock_time, unsigned pull_in_cfg, unsigned cn0_cfg,
                   int generation, int ms, int ie, int qe, int ip, int qp, int il, int ql, unsigned* carrier,
@@ -623,7 +623,7 @@ void test_dpi() {
     doppler_steps.push_back(step);
   }
   d.to(1200 * kMs);
-  for (int k = 0; k < 3; ++k) trk_loop_seed(2 * k, doppler_steps[k]);
+  for (int k = 0; k < 3; ++k) trk_loop_seed(2 * k, doppler_steps[k], 0);
 
   int mismatches = 0, dumps = 0, tracked = 0, bits = 0;
   int per_channel[kChannels] = {};
@@ -650,7 +650,7 @@ void test_dpi() {
               per_channel[4], tracked, bits, mismatches);
   check(dumps > 1500 && tracked > 500 && bits > 10, "dpi run too short: %.0f dumps %.0f in track %.0f bits", dumps, tracked, bits);
   check(mismatches == 0, "%.0f DPI loop results differ from the model", mismatches);
-  check(trk_loop_seed(12, 0) < 0, "a channel out of range is refused");
+  check(trk_loop_seed(12, 0, 0) < 0, "a channel out of range is refused");
   check(trk_vector_angle(100, 100) == vectoring(100, 100).angle && trk_divide(-3, 7) == divide(-3, 7), "DPI steps");
 }
 
@@ -662,6 +662,9 @@ void test_speed() {
   Driver d(codes);
   d.write(kStartSampleLo, 20000);
   d.write(kPullInCfg, 0x0008FFFF);
+
+  // noise can hold the lock detector for a short lock time, so none is reached here
+  d.write(kLockTime, 0xFFFFFFFF);
   for (int channel = 0; channel < kChannels; ++channel) {
     d.write(kStartG2, static_cast<uint32_t>(prn_g2_state(channel + 1)));
     d.write(kChCmd, 0x100 | channel);

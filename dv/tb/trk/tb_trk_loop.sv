@@ -4,7 +4,8 @@ module tb_trk_loop;
 
   import "DPI-C" function int trk_loop_seed(
     input int channel,
-    input int unsigned doppler_step
+    input int unsigned doppler_step,
+    input int no_bits
   );
   import "DPI-C" function int trk_loop_dump(
     input int channel,
@@ -455,8 +456,8 @@ module tb_trk_loop;
         check(ch_req[c] && ch_kind[c] != REQ_DUMP, $sformatf(
               "done of channel %0d without a start or stop", c));
         if (ch_state[c] == CH_STATE_STARTING) begin
-          // the model's seed takes no data-bits flag, so such a start is seeded like any other
-          check(trk_loop_seed(c, ch_seed_doppler[c*STEP_W+:STEP_W]) == 0, "model refused a seed");
+          check(trk_loop_seed(c, ch_seed_doppler[c*STEP_W+:STEP_W], int'(ch_seed_no_bits[c])) == 0,
+                "model refused a seed");
           for (int k = 0; k < 8; k++) last_fields[c][k] = 0;
           seeds++;
           ch_state[c] = CH_STATE_RUNNING;
