@@ -34,6 +34,24 @@ struct TrackConfig {
   bool noise = true;
 };
 
+// splitmix64 counter stream for the noise, used instead of Random because
+// its mt19937_64 draw costs about three times as much
+class NoiseStream {
+ public:
+  explicit NoiseStream(uint64_t seed = 0) : state_(seed) {}
+  uint64_t next() {
+    uint64_t x = (state_ += 0x9e3779b97f4a7c15ULL);
+    x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
+    x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
+    return x ^ (x >> 31);
+  }
+  double uniform() { return static_cast<double>(next() >> 11) * 0x1.0p-53; }
+  double normal();
+
+ private:
+  uint64_t state_;
+};
+
 // noise is drawn in blocks of kTrackNoiseBlock samples, each from its own
 // generator seeded by (seed, block), so any block can be started on its own
 constexpr uint64_t kTrackNoiseBlock = kSamplesPerMs;
@@ -42,9 +60,12 @@ class TrackSignal {
  public:
   TrackSignal(const TrackConfig& config, std::vector<TrackSatellite> satellites, uint64_t seed);
 
+  // any first is allowed, but a call that does not continue the previous one
+  // redraws the noise of its block up to first
   void generate(uint64_t first, size_t count, uint8_t* out);
   void synthesize(uint64_t first, size_t count, double* out);
 
+  // truth at sample n, code and carrier phase continuous, the carrier without the IF
   double code_phase(int satellite, uint64_t n) const;
   double doppler(int satellite, uint64_t n) const;
   double carrier_phase(int satellite, uint64_t n) const;
@@ -54,6 +75,7 @@ class TrackSignal {
   const std::vector<TrackSatellite>& satellites() const { return satellites_; }
 
   double amplitude(int satellite) const;
+  // code epoch of sample n, -1 before epoch 0
   long epoch(int satellite, uint64_t n) const;
   int bit_value(int satellite, long index) const;
   const TrackConfig& config() const { return config_; }
@@ -77,13 +99,12 @@ class TrackSignal {
   uint64_t seed_;
   std::vector<double> cosine_;
 
-  Random noise_;
+  NoiseStream noise_;
   uint64_t noise_next_ = UINT64_MAX;
   std::vector<double> buffer_;
 };
 
 std::vector<uint8_t> code_chips(int prn);
-double standard_normal(Random& random);
 
 // stage 1 is bit 9, so this is the bit reverse of the octal initial G2
 // setting in the GPS interface specification tables
