@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <exception>
 #include <map>
 #include <memory>
 #include <string>
@@ -68,6 +69,7 @@ struct Bench {
   ChannelState channels[kChannels];
   std::map<uint64_t, std::vector<std::pair<int, Expected>>> commits;
   std::deque<StartEvent> starts;
+  std::deque<StartEvent> design_starts;
   std::deque<DumpEvent> unpaired_dumps;
 
   // satellite of each channel for the bit truth, and the polarity found at its first bit
@@ -184,6 +186,39 @@ void drain() {
   }
 }
 
+// starts of the design and of the model in order; the design may issue a hit's start before
+// the model has made it, so either side waits up to the stepping limit
+constexpr uint64_t kStartWait = 1200;
+
+void match_starts(uint64_t n) {
+  while (!bench.starts.empty() && !bench.design_starts.empty()) {
+    const StartEvent e = bench.starts.front();
+    const StartEvent d = bench.design_starts.front();
+    bench.starts.pop_front();
+    bench.design_starts.pop_front();
+    ++bench.starts_checked;
+    if (!check(e.channel == d.channel && e.start_sample == d.start_sample && e.code_frac == d.code_frac &&
+               e.carrier == d.carrier && e.code_step == d.code_step && e.doppler_step == d.doppler_step &&
+               e.g2 == d.g2 && e.software == d.software && e.count == d.count))
+      fail("start at count %llu: channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d; model "
+           "count %llu channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d",
+           static_cast<unsigned long long>(d.count), d.channel, static_cast<unsigned long long>(d.start_sample),
+           d.code_frac, d.carrier, d.code_step, d.doppler_step, d.g2, d.software,
+           static_cast<unsigned long long>(e.count), e.channel, static_cast<unsigned long long>(e.start_sample),
+           e.code_frac, e.carrier, e.code_step, e.doppler_step, e.g2, e.software);
+  }
+  if (!bench.design_starts.empty() && bench.design_starts.front().count + kStartWait < n) {
+    fail("channel %d started at count %llu, the model has no start", bench.design_starts.front().channel,
+         static_cast<unsigned long long>(bench.design_starts.front().count));
+    bench.design_starts.pop_front();
+  }
+  if (!bench.starts.empty() && bench.starts.front().count + kStartWait < n) {
+    fail("model start of channel %d at count %llu never seen", bench.starts.front().channel,
+         static_cast<unsigned long long>(bench.starts.front().count));
+    bench.starts.pop_front();
+  }
+}
+
 bool need_model(const char* what) {
   if (bench.model) return true;
   fail("%s before tb_trk_open", what);
@@ -271,6 +306,7 @@ void tb_trk_fe_reset() {
   bench.base = -1;
   drain();
   bench.unpaired_dumps.clear();
+  bench.design_starts.clear();
   for (ChannelState& state : bench.channels) state = ChannelState{};
   bench.commits.clear();
   bench.starts.clear();
@@ -284,8 +320,12 @@ void tb_trk_write(long long n, int address, int data, int strobe_ok, int* slverr
   *slverr = 0;
   if (!need_model("write")) return;
   bool error = false;
-  bench.model->write(static_cast<uint64_t>(n), static_cast<uint32_t>(address), static_cast<uint32_t>(data),
-                     strobe_ok != 0, &error);
+  try {
+    bench.model->write(static_cast<uint64_t>(n), static_cast<uint32_t>(address), static_cast<uint32_t>(data),
+                       strobe_ok != 0, &error);
+  } catch (const std::exception& what) {
+    fail("model refused the write of %08x to %03x at count %lld: %s", data, address, n, what.what());
+  }
   *slverr = error;
   const uint32_t word = static_cast<uint32_t>(data);
   if (static_cast<uint32_t>(address) == 0x064 && strobe_ok && (word >> 9 & 1) && (word & 0xf) < kChannels) {
@@ -298,7 +338,12 @@ int tb_trk_read(long long n, int address, int* slverr) {
   *slverr = 0;
   if (!need_model("read")) return 0;
   bool error = false;
-  const uint32_t value = bench.model->read(static_cast<uint64_t>(n), static_cast<uint32_t>(address), &error);
+  uint32_t value = 0;
+  try {
+    value = bench.model->read(static_cast<uint64_t>(n), static_cast<uint32_t>(address), &error);
+  } catch (const std::exception& what) {
+    fail("model refused the read of %03x at count %lld: %s", address, n, what.what());
+  }
   *slverr = error;
   drain();
   return static_cast<int>(value);
@@ -312,7 +357,11 @@ void tb_trk_hit(long long n, int prn, int seq, int code_phase, int doppler, long
   hit.code_phase = static_cast<uint16_t>(code_phase);
   hit.doppler = static_cast<int16_t>(doppler);
   hit.start_count = static_cast<uint64_t>(start_count);
-  bench.model->hit(static_cast<uint64_t>(n), hit);
+  try {
+    bench.model->hit(static_cast<uint64_t>(n), hit);
+  } catch (const std::exception& what) {
+    fail("model refused the hit at count %lld: %s", n, what.what());
+  }
   drain();
 }
 
@@ -329,6 +378,7 @@ int tb_trk_cycle(long long n, int irq) {
   while (model.count() <= static_cast<uint64_t>(n))
     model.sample(stream_sample(static_cast<uint64_t>(bench.base) + model.count()));
   drain();
+  match_starts(static_cast<uint64_t>(n));
   const bool expected = model.irq();
   if (!check(expected == (irq != 0))) fail("irq %d in the cycle of count %lld, model %d", irq, n + 1, expected);
   if (irq) ++bench.irq_high_cycles;
@@ -474,34 +524,20 @@ void tb_trk_result(int channel, long long n, int carrier, int code, int generati
 
 void tb_trk_start(int channel, long long n, int g2, long long start_sample, int code_frac, int carrier, int code_step,
                   int doppler_step, int prn, int seq, int software) {
-  if (bench.starts.empty()) {
-    fail("channel %d started at count %lld, the model has no start", channel, n);
-    return;
-  }
-  const StartEvent e = bench.starts.front();
-  bench.starts.pop_front();
-  ++bench.starts_checked;
   (void)prn;
   (void)seq;
-  if (!check(e.channel == channel && e.start_sample == static_cast<uint64_t>(start_sample) &&
-             e.code_frac == static_cast<uint32_t>(code_frac) && e.carrier == static_cast<uint32_t>(carrier) &&
-             e.code_step == static_cast<uint32_t>(code_step) && e.doppler_step == static_cast<uint32_t>(doppler_step) &&
-             e.g2 == g2 && e.software == (software != 0) && static_cast<uint64_t>(n) >= e.count &&
-             static_cast<uint64_t>(n) <= e.count + 1200))
-    fail("start at count %lld: channel %d T %lld F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d; model count "
-         "%llu channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d",
-         n, channel, start_sample, static_cast<uint32_t>(code_frac), static_cast<uint32_t>(carrier),
-         static_cast<uint32_t>(code_step), static_cast<uint32_t>(doppler_step), g2, software,
-         static_cast<unsigned long long>(e.count), e.channel, static_cast<unsigned long long>(e.start_sample),
-         e.code_frac, e.carrier, e.code_step, e.doppler_step, e.g2, e.software);
-}
-
-// starts that the model made and the design never did
-int tb_trk_starts_waiting(long long n) {
-  int late = 0;
-  for (const StartEvent& e : bench.starts)
-    if (e.count + 1200 < static_cast<uint64_t>(n)) ++late;
-  return late;
+  StartEvent e{};
+  e.channel = channel;
+  e.count = static_cast<uint64_t>(n);
+  e.start_sample = static_cast<uint64_t>(start_sample);
+  e.code_frac = static_cast<uint32_t>(code_frac);
+  e.carrier = static_cast<uint32_t>(carrier);
+  e.code_step = static_cast<uint32_t>(code_step);
+  e.doppler_step = static_cast<uint32_t>(doppler_step);
+  e.g2 = static_cast<uint16_t>(g2);
+  e.software = software != 0;
+  bench.design_starts.push_back(e);
+  match_starts(static_cast<uint64_t>(n));
 }
 
 // harness truth: a hit for the satellite seen at count start_count, and its G2 state
@@ -587,9 +623,7 @@ void tb_trk_final(long long n) {
     for (const Dump& dump : bench.channels[c].dumps)
       if (!dump.stopped && dump.event.epoch + kUpdateLag < static_cast<uint64_t>(n) && !dump.answered)
         fail("channel %d: dump of epoch %llu never answered", c, static_cast<unsigned long long>(dump.event.epoch));
-  for (const StartEvent& e : bench.starts)
-    if (e.count + 1200 < static_cast<uint64_t>(n))
-      fail("model start of channel %d at count %llu never seen", e.channel, static_cast<unsigned long long>(e.count));
+  match_starts(static_cast<uint64_t>(n) + kStartWait + 1);
 }
 
 }  // extern "C"

@@ -12,10 +12,12 @@ module tb_trk_sample_monitor (
 
   always @(posedge fe_clk) begin
     if (!fe_in_reset && count_valid === 1'b1 && fe_count >= 0) begin
-      check(count === 64'(fe_count), $sformatf(
-            "count_reg %0d in the cycle of count %0d by the edges since the reset", count, fe_count));
-      check(sample === sample_at_count(fe_count), $sformatf(
-            "sample_reg %b at count %0d, the stream gave %b", sample, fe_count, sample_at_count(fe_count)));
+      checks += 2;
+      if (count !== 64'(fe_count))
+        fail($sformatf("count_reg %0d in the cycle of count %0d by the edges since the reset", count, fe_count));
+      if (sample !== sample_at_count(fe_count))
+        fail($sformatf("sample_reg %b at count %0d, the stream gave %b", sample, fe_count,
+                       sample_at_count(fe_count)));
     end
     if (!fe_in_reset && $isunknown(irq)) fail("irq unknown");
   end

@@ -116,7 +116,6 @@ package tb_trk_pkg;
     input int seq,
     input int software
   );
-  import "DPI-C" function int tb_trk_starts_waiting(input longint n);
   import "DPI-C" function void tb_trk_hit_truth(
     input int satellite,
     input longint start_count,
@@ -344,6 +343,7 @@ package tb_trk_pkg;
       tb_trk_hit(h.count, h.prn, h.seq, h.code_phase, h.doppler, h.start_count);
     end
     mask = tb_trk_cycle(n, int'(irq));
+    if (mask == 0 && unit_events.size() == 0) return;
     claimed = '{default: 1'b0};
     while (unit_events.size() > 0 && unit_events[0].count <= n) begin
       unit_event_t u;
