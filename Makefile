@@ -41,6 +41,7 @@ help:
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
 	@echo "make throughput  cycles per PRN over a 32-job queue in both builds"
 	@echo "make power       clock enables when idle and during a job in both builds"
+	@echo "make trk-long    long random and bit runs of the tracking testbench (dv/tests_long.list)"
 	@echo "make sim TB=name [SIM=$(subst $(eval) ,|,$(SIMULATORS))] [SEED=n] [RANDINIT=1 DUT=module] [PLUSARGS=..] [WAVES=1] [EXPECT=text]"
 	@echo "make sim-build TB=name [SIM=..]"
 	@echo "make tools-check the tools the flow needs, with their versions"
@@ -202,6 +203,12 @@ throughput:
 power:
 	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests power_idle power_idle_large power_job power_job_large \
 		power_job_m1 power_job_m1_large power_job_m16_large power_job_forced
+
+# tracking testbench runs too long for make test
+.PHONY: trk-long
+
+trk-long:
+	$(PYTHON) dv/run_tests.py --list dv/tests_long.list --jobs $(NPROC) --logs $(BUILD_DIR)/tests_long
 
 # the reset value of FINE_THRESHOLD, from seeds that no target uses
 thresholds:

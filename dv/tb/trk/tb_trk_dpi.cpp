@@ -13,7 +13,6 @@
 
 #include "sacq_track_signal.h"
 #include "sacq_trk_model.h"
-#include "svdpi.h"
 
 #ifdef VERILATOR
 #include "verilated.h"
@@ -291,10 +290,10 @@ void tb_trk_open() {
 }
 
 // 2-bit codes of stream samples kBlock * index and on, sample i in bits 2i + 1 and 2i
-void tb_trk_block(long long index, svBitVecVal* codes) {
+void tb_trk_block(long long index, uint32_t* codes) {
   const std::vector<uint8_t>& samples = block(static_cast<uint64_t>(index));
   std::memset(codes, 0, kBlock * 2 / 8);
-  for (int i = 0; i < kBlock; ++i) codes[i / 16] |= static_cast<svBitVecVal>(samples[i] & 3) << (2 * (i % 16));
+  for (int i = 0; i < kBlock; ++i) codes[i / 16] |= static_cast<uint32_t>(samples[i] & 3) << (2 * (i % 16));
 }
 
 int tb_trk_stream_sample(long long index) { return stream_sample(static_cast<uint64_t>(index)); }

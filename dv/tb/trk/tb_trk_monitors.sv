@@ -265,6 +265,8 @@ module tb_trk_loop_monitor (
   import tb_trk_regs_pkg::*;
   import tb_trk_pkg::*;
 
+  import tb_trk_design_pkg::REQ_DUMP;
+
   int dump_owner = -1;
   bit [11:0] served_while_waiting[12];
   bit [11:0] taken_request = '0;

@@ -4,17 +4,6 @@ package tb_trk_pkg;
 
   localparam int BLOCK = 4096;
 
-  // fields of the design's internal words, from the microarchitecture's unit ports
-  localparam int ACC_W = 18;
-  localparam int GEN_W = 4;
-  localparam int MS_W = 5;
-  localparam int STEP_W = 32;
-  localparam int CN0_W = 8;
-  localparam int INDEX_W = 16;
-  localparam int REQ_DUMP = 0;
-  localparam int REQ_START = 1;
-  localparam int REQ_STOP = 2;
-
   import "DPI-C" function int tb_trk_simulator_errors(input int limit);
   import "DPI-C" function void tb_trk_signal_config(
     input real sigma,
