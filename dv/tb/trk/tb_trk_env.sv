@@ -58,6 +58,8 @@ package tb_trk_env_pkg;
     // resets, asserted and released away from clock edges
     int fe_resets = 0;
     int bus_resets = 0;
+    int fe_releases = 0;
+    int fe_releases_seen = 0;
 
     task bus_reset(int cycles);
       vif.clk_users++;
@@ -79,6 +81,7 @@ package tb_trk_env_pkg;
       repeat (periods) @(posedge vif.fe_clk);
       #(rnd_range(3000, FE_PERIOD - 3000));
       vif.fe_rst_n = 1'b1;
+      fe_releases++;
     endtask
 
     // both resets from power-on, then count 0 and a few cycles for the bus side
@@ -94,6 +97,7 @@ package tb_trk_env_pkg;
           repeat (rnd_range(2, 4)) @(posedge vif.fe_clk);
           #(rnd_range(3000, FE_PERIOD - 3000));
           vif.fe_rst_n = 1'b1;
+          fe_releases++;
         end
       join
       vif.clk_users--;
@@ -111,6 +115,7 @@ package tb_trk_env_pkg;
       bit ready;
       bit fe_reset_during;
       bit timed;
+      bit stale;
       int fe_resets_before;
       int bus_resets_before;
       realtime phase_start;
@@ -122,15 +127,16 @@ package tb_trk_env_pkg;
       completed = 1'b0;
       rdata = '0;
       error = 1'b0;
-      if (reg_expects.size() > 0) begin
-        if (!stale_allowed)
-          fail($sformatf("%0d front-end accesses that no APB access made", reg_expects.size()));
+      if (reg_expects.size() > 0 && !stale_allowed) begin
+        fail($sformatf("%0d front-end accesses that no APB access made", reg_expects.size()));
         reg_expects.delete();
       end
+      stale = stale_allowed;
       stale_allowed = 1'b0;
       fe_resets_before = fe_resets;
       bus_resets_before = bus_resets;
-      fe_reset_during = !vif.fe_rst_n;
+      fe_reset_during = !vif.fe_rst_n || fe_releases != fe_releases_seen;
+      fe_releases_seen = fe_releases;
       timed = vif.fe_rst_n && vif.fe_run;
       while (!vif.rst_n) @(posedge vif.clk);
       @(posedge vif.clk);
@@ -175,6 +181,10 @@ package tb_trk_env_pkg;
         checks += 2;
         if ($isunknown(error)) fail($sformatf("PSLVERR unknown at 0x%03h", addr));
         if (!write && $isunknown(rdata)) fail($sformatf("PRDATA unknown at 0x%03h: %h", addr, rdata));
+        // an access cut by a bus reset may still reach the front end ahead of this one
+        while (stale && reg_expects.size() > 0 && (reg_expects.size() > 1 || reg_expects[0].addr != addr ||
+                                                    reg_expects[0].write != write))
+          void'(reg_expects.pop_front());
         if (reg_expects.size() > 0) begin
           x = reg_expects.pop_front();
           check(x.addr == addr && x.write == write, $sformatf(

@@ -149,6 +149,7 @@ task test_one_channel();
   hit_on(0, satellite_prn[0], rnd_range(1000, 200000), taken);
   check(taken, "hit not taken");
   hit_count = fe_count;
+  fe_cycles(1200);
   ch_read(0, CH_SOURCE, data);
   check(data[31:24] == 8'(satellite_prn[0]), $sformatf("CH_SOURCE 0x%08h after a hit on PRN %0d", data,
         satellite_prn[0]));
@@ -338,6 +339,7 @@ task test_tr01_reuse();
   wait_count(stop_count + UPDATE_LAG + 10);
   ch_read(5, CH_END_LO, data);
   hit_on(6, satellite_prn[6], rnd_range(1000, 50000), taken);
+  fe_cycles(1200);
   ch_read(5, CH_SOURCE, data);
   check(data[31:24] == 8'(satellite_prn[6]), $sformatf("CH_SOURCE 0x%08h of channel 5 after the hit", data));
   wait_state(5, STATE_TRACK, 800, "lock of the reused channel", reached);
@@ -496,6 +498,7 @@ task test_tr05();
       fe_cycles(3);
       #(rnd_range(3000, FE_PERIOD - 3000));
       vif.fe_rst_n = 1'b1;
+      fe_releases++;
     end
   join
   wait_count(10);
