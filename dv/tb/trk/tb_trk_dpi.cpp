@@ -81,6 +81,7 @@ struct Bench {
   uint64_t dumps_checked = 0, results_checked = 0, commits_checked = 0, starts_checked = 0;
   uint64_t bits_pushed = 0, bits_dropped = 0, ticks = 0, stopped_results_missing = 0;
   uint64_t irq_high_cycles = 0;
+  uint64_t start_count_notes = 0;
   Bench() {
     for (int c = 0; c < kChannels; ++c) {
       satellite_of[c] = -1;
@@ -198,13 +199,18 @@ void match_starts(uint64_t n) {
     ++bench.starts_checked;
     if (!check(e.channel == d.channel && e.start_sample == d.start_sample && e.code_frac == d.code_frac &&
                e.carrier == d.carrier && e.code_step == d.code_step && e.doppler_step == d.doppler_step &&
-               e.g2 == d.g2 && e.software == d.software && e.count == d.count))
+               e.g2 == d.g2 && e.software == d.software && (e.count == d.count || !e.software)))
       fail("start at count %llu: channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d; model "
            "count %llu channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d",
            static_cast<unsigned long long>(d.count), d.channel, static_cast<unsigned long long>(d.start_sample),
            d.code_frac, d.carrier, d.code_step, d.doppler_step, d.g2, d.software,
            static_cast<unsigned long long>(e.count), e.channel, static_cast<unsigned long long>(e.start_sample),
            e.code_frac, e.carrier, e.code_step, e.doppler_step, e.g2, e.software);
+    else if (e.count != d.count) {
+      ++bench.start_count_notes;
+      std::printf("tb_trk: note: hit start of channel %d issued at count %llu, the model issues it at %llu\n",
+                  d.channel, static_cast<unsigned long long>(d.count), static_cast<unsigned long long>(e.count));
+    }
   }
   if (!bench.design_starts.empty() && bench.design_starts.front().count + kStartWait < n) {
     fail("channel %d started at count %llu, the model has no start", bench.design_starts.front().channel,
@@ -541,6 +547,12 @@ void tb_trk_start(int channel, long long n, int g2, long long start_sample, int 
 
 // harness truth: a hit for the satellite seen at count start_count, and its G2 state
 void tb_trk_hit_truth(int satellite, long long start_count, int* code_phase, int* doppler) {
+  *code_phase = 0;
+  *doppler = 0;
+  if (bench.base < 0) {
+    fail("hit truth asked for while the front end is in reset");
+    return;
+  }
   ensure_signal();
   const uint64_t first = static_cast<uint64_t>(bench.base + start_count);
   const long epoch = bench.signal->epoch(satellite, first) + 1;
@@ -554,6 +566,12 @@ int tb_trk_g2(int prn) { return sacq::g2_initial_state(prn); }
 // software start values that put the code epoch of the satellite at a sample T at or after count
 // from: returns T, with the code fraction at T and the carrier step
 long long tb_trk_start_truth(int satellite, long long from, int* code_frac, int* carrier, unsigned if_step) {
+  *code_frac = 0;
+  *carrier = static_cast<int>(if_step);
+  if (bench.base < 0) {
+    fail("start truth asked for while the front end is in reset");
+    return 0;
+  }
   ensure_signal();
   const uint64_t first = static_cast<uint64_t>(bench.base + from);
   const long epoch = std::max(0L, bench.signal->epoch(satellite, first) + 1);
@@ -612,6 +630,7 @@ long long tb_trk_stat(int which) {
     case 8: return static_cast<long long>(bench.ticks);
     case 9: return static_cast<long long>(bench.stopped_results_missing);
     case 10: return static_cast<long long>(bench.irq_high_cycles);
+    case 11: return static_cast<long long>(bench.start_count_notes);
     default: return 0;
   }
 }

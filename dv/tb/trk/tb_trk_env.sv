@@ -182,6 +182,8 @@ package tb_trk_env_pkg;
         if ($isunknown(error)) fail($sformatf("PSLVERR unknown at 0x%03h", addr));
         if (!write && $isunknown(rdata)) fail($sformatf("PRDATA unknown at 0x%03h: %h", addr, rdata));
         // an access cut by a bus reset may still reach the front end ahead of this one
+        if (reg_expects.size() == 0 && !fe_reset_during && vif.fe_run)
+          repeat (3) if (reg_expects.size() == 0 && vif.fe_rst_n) @(negedge vif.fe_clk);
         while (stale && reg_expects.size() > 0 && (reg_expects.size() > 1 || reg_expects[0].addr != addr ||
                                                     reg_expects[0].write != write))
           void'(reg_expects.pop_front());
@@ -284,7 +286,12 @@ package tb_trk_env_pkg;
       vif.hit_valid <= 1'b0;
       repeat (2) @(posedge vif.clk);
       vif.clk_users--;
-      if (taken) check(offered.size() == 0, "s_hit_ready before the handoff took the hit");
+
+      // s_hit_ready may come before the testbench has handled the cycle of hit_take
+      if (taken) begin
+        repeat (3) if (offered.size() != 0 && vif.fe_rst_n) @(negedge vif.fe_clk);
+        check(offered.size() == 0, "s_hit_ready without hit_take at the handoff");
+      end
     endtask
 
     // register access helpers

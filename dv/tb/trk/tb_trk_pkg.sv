@@ -143,6 +143,7 @@ package tb_trk_pkg;
   localparam int STAT_TICKS = 8;
   localparam int STAT_STOPPED_MISSING = 9;
   localparam int STAT_IRQ_CYCLES = 10;
+  localparam int STAT_START_NOTES = 11;
 
   // error accounting
   int errors = 0;
@@ -401,10 +402,11 @@ package tb_trk_pkg;
     model_errors = tb_trk_stat(STAT_ERRORS);
     errors += int'(model_errors);
     $display(
-        "tb_trk: dumps %0d, results %0d, commit cycles %0d, starts %0d, bit entries %0d pushed and %0d dropped, ticks %0d, stopped results missing %0d, irq cycles %0d",
+        "tb_trk: dumps %0d, results %0d, commit cycles %0d, starts %0d, bit entries %0d pushed and %0d dropped, ticks %0d, stopped results missing %0d, irq cycles %0d, hit starts issued off the model's count %0d",
         tb_trk_stat(STAT_DUMPS), tb_trk_stat(STAT_RESULTS), tb_trk_stat(STAT_COMMITS),
         tb_trk_stat(STAT_STARTS), tb_trk_stat(STAT_BITS), tb_trk_stat(STAT_BITS_DROPPED),
-        tb_trk_stat(STAT_TICKS), tb_trk_stat(STAT_STOPPED_MISSING), tb_trk_stat(STAT_IRQ_CYCLES));
+        tb_trk_stat(STAT_TICKS), tb_trk_stat(STAT_STOPPED_MISSING), tb_trk_stat(STAT_IRQ_CYCLES),
+        tb_trk_stat(STAT_START_NOTES));
     $display("tb_trk: %s %s: %0d checks, %0d errors, %0d register accesses, %0d hits, %0d fe_clk cycles",
              test, errors == 0 ? "PASSED" : "FAILED", longint'(checks) + model_checks, errors,
              reg_accesses, hits_seen, fe_cycles);

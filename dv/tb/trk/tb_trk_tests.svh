@@ -463,10 +463,15 @@ task test_tr05();
   longint start_sample;
   bit taken;
   bit hit_done;
+  int code_phase;
+  int doppler;
+  longint hit_start;
   power_on();
   wr(REG_IRQ_ENABLE, IRQ_ALL);
   sw_start(0, 0, satellite_prn[0], START_MARGIN + 2000, start_sample);
   wait_count(start_sample + 5 * MS);
+  hit_start = fe_count - 1000;
+  tb_trk_hit_truth(0, hit_start, code_phase, doppler);
   @(posedge vif.fe_clk);
   #(rnd_range(3000, FE_PERIOD - 3000));
   vif.fe_rst_n = 1'b0;
@@ -475,7 +480,7 @@ task test_tr05();
   hit_done = 1'b0;
   fork
     begin
-      hit_on(0, satellite_prn[0], 0, taken);
+      offer_hit(satellite_prn[0], code_phase, doppler, hit_start, taken);
       hit_done = 1'b1;
     end
     begin
