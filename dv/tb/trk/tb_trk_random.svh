@@ -142,12 +142,12 @@ task test_random();
       random_reads++;
     end else if (action < 82) random_write();
     else if (action < 86) random_loop_write();
-    else if (action == 86 && rnd_range(0, 5) == 0) begin
+    else if (action == 86 && rnd_range(0, 1) == 0) begin
       fe_reset(rnd_range(2, 6));
       random_fe_resets++;
       wait_count(2);
       if_step = IF_STEP_RESET;
-    end else if (action == 87 && rnd_range(0, 5) == 0) begin
+    end else if (action == 87) begin
       fork
         if (rnd_range(0, 1)) wr(REG_IRQ_ENABLE, rnd());
         else rd(REG_STATUS, data);
@@ -158,7 +158,7 @@ task test_random();
       join
       random_bus_resets++;
     end
-    fe_cycles(rnd_range(0, 3) == 0 ? rnd_range(0, 30) : rnd_range(100, 4000));
+    fe_cycles(rnd_range(0, 3) == 0 ? rnd_range(0, 30) : rnd_range(100, 2500));
   end
   wait (!hit_busy);
   vif.clk_period = 2777;
