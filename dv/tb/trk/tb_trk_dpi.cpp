@@ -82,6 +82,7 @@ struct Bench {
   uint64_t bits_pushed = 0, bits_dropped = 0, ticks = 0, stopped_results_missing = 0;
   uint64_t irq_high_cycles = 0;
   uint64_t start_count_notes = 0;
+  uint64_t wrong_dumps = 0, wrong_results = 0, wrong_commits = 0, wrong_starts = 0, wrong_irq = 0, wrong_bits = 0;
   Bench() {
     for (int c = 0; c < kChannels; ++c) {
       satellite_of[c] = -1;
@@ -98,6 +99,20 @@ void fail(const char* format, ...) __attribute__((format(printf, 1, 2)));
 void fail(const char* format, ...) {
   ++bench.errors;
   if (bench.errors > static_cast<uint64_t>(kPrinted)) return;
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("tb_trk: error: %s\n", text);
+  std::fflush(stdout);
+}
+
+// bit errors against the signal are printed whatever the count of other errors
+void fail_always(const char* format, ...) __attribute__((format(printf, 1, 2)));
+
+void fail_always(const char* format, ...) {
+  ++bench.errors;
   char text[1024];
   va_list args;
   va_start(args, format);
@@ -199,7 +214,8 @@ void match_starts(uint64_t n) {
     ++bench.starts_checked;
     if (!check(e.channel == d.channel && e.start_sample == d.start_sample && e.code_frac == d.code_frac &&
                e.carrier == d.carrier && e.code_step == d.code_step && e.doppler_step == d.doppler_step &&
-               e.g2 == d.g2 && e.software == d.software && (e.count == d.count || !e.software)))
+               e.g2 == d.g2 && e.software == d.software && (e.count == d.count || !e.software)) &&
+        ++bench.wrong_starts)
       fail("start at count %llu: channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d; model "
            "count %llu channel %d T %llu F0 %08x C0 %08x R0 %08x doppler %08x g2 %03x software %d",
            static_cast<unsigned long long>(d.count), d.channel, static_cast<unsigned long long>(d.start_sample),
@@ -450,7 +466,7 @@ void tb_trk_channel_events(int channel, long long n, int events, int bit_index) 
   const int expected_events = e.lock | e.sync << 1 | e.loss << 2 | e.bit_valid << 3 | (e.bit_valid && e.bit) << 4;
   const int seen = events & (events >> 3 & 1 ? 0x1f : 0x0f);
   ++bench.commits_checked;
-  if (!check(seen == expected_events && (!e.bit_valid || bit_index == e.index)))
+  if (!check(seen == expected_events && (!e.bit_valid || bit_index == e.index)) && ++bench.wrong_commits)
     fail("channel %d at count %lld: lock %d sync %d loss %d bit_valid %d bit %d index %d; model %s lock %d sync %d "
          "loss %d bit_valid %d bit %d index %d",
          channel, n, events & 1, events >> 1 & 1, events >> 2 & 1, events >> 3 & 1, seen_bit, bit_index,
@@ -470,7 +486,7 @@ void tb_trk_dump(int channel, long long n, int ie, int qe, int ip, int qp, int i
     ++bench.dumps_checked;
     const long long lag = n - static_cast<long long>(e.epoch);
     if (!check(e.ie == ie && e.qe == qe && e.ip == ip && e.qp == qp && e.il == il && e.ql == ql &&
-               e.generation == generation && e.ms == ms && lag >= 1 && lag <= 8))
+               e.generation == generation && e.ms == ms && lag >= 1 && lag <= 8) && ++bench.wrong_dumps)
       fail("channel %d dump at count %lld: sums %d %d %d %d %d %d gen %d m %d; model epoch %llu sums %d %d %d %d %d %d "
            "gen %d m %d",
            channel, n, ie, qe, ip, qp, il, ql, generation, ms, static_cast<unsigned long long>(e.epoch), e.ie, e.qe,
@@ -514,7 +530,7 @@ void tb_trk_result(int channel, long long n, int carrier, int code, int generati
     if (!check(static_cast<uint32_t>(carrier) == r.carrier && static_cast<uint32_t>(code) == r.code &&
                generation == r.generation && seen_flags == expected_flags &&
                (!r.bit_sync || position == r.bit_position) && cn0 == r.cn0 &&
-               (!index_matters || static_cast<uint16_t>(index) == r.bit_index)))
+               (!index_matters || static_cast<uint16_t>(index) == r.bit_index)) && ++bench.wrong_results)
       fail("channel %d result at count %lld (epoch %llu): carrier %08x code %08x gen %d flags %02x position %d cn0 %d "
            "index %d; model carrier %08x code %08x gen %d flags %02x position %d cn0 %d index %d",
            channel, n, static_cast<unsigned long long>(dump.event.epoch), static_cast<uint32_t>(carrier),
@@ -601,16 +617,16 @@ void tb_trk_bit_truth(int channel, long long commit, int value) {
   const uint64_t first = last - 20 * 16368 + 1;
   const long index_first = bench.signal->bit_index(satellite, first + 8);
   const long index_last = bench.signal->bit_index(satellite, last - 8);
-  if (!check(index_first == index_last))
-    fail("channel %d: bit committed at count %lld spans data bits %ld and %ld of the signal", channel, commit,
-         index_first, index_last);
+  if (!check(index_first == index_last) && ++bench.wrong_bits)
+    fail_always("channel %d: bit committed at count %lld spans data bits %ld and %ld of the signal", channel, commit,
+                index_first, index_last);
   const int truth = bench.signal->bit_value(satellite, index_last) < 0 ? 1 : 0;
   if (bench.polarity[channel] == 0) bench.polarity[channel] = truth == value ? 1 : -1;
   const int expected = bench.polarity[channel] > 0 ? truth : 1 - truth;
   ++bench.truth_bits[channel];
-  if (!check(expected == value))
-    fail("channel %d: bit %d committed at count %lld, the signal's bit %ld gives %d", channel, value, commit,
-         index_last, expected);
+  if (!check(expected == value) && ++bench.wrong_bits)
+    fail_always("channel %d: bit %d committed at count %lld, the signal's bit %ld gives %d", channel, value, commit,
+                index_last, expected);
 }
 
 long long tb_trk_truth_bits(int channel) {
@@ -631,6 +647,12 @@ long long tb_trk_stat(int which) {
     case 9: return static_cast<long long>(bench.stopped_results_missing);
     case 10: return static_cast<long long>(bench.irq_high_cycles);
     case 11: return static_cast<long long>(bench.start_count_notes);
+    case 12: return static_cast<long long>(bench.wrong_dumps);
+    case 13: return static_cast<long long>(bench.wrong_results);
+    case 14: return static_cast<long long>(bench.wrong_commits);
+    case 15: return static_cast<long long>(bench.wrong_starts);
+    case 16: return static_cast<long long>(bench.wrong_irq);
+    case 17: return static_cast<long long>(bench.wrong_bits);
     default: return 0;
   }
 }

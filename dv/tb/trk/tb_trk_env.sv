@@ -193,6 +193,8 @@ package tb_trk_env_pkg;
                 "APB %s of 0x%03h reached the front end as a %s of 0x%03h", write ? "write" : "read", addr,
                 x.write ? "write" : "read", x.addr));
           if (!(fe_reset_during && error)) begin
+            if (error != x.slverr) wrong_slverr++;
+            if (!write && rdata !== x.data) wrong_reads++;
             check(error == x.slverr, $sformatf(
                   "%s of 0x%03h at count %0d: PSLVERR %0b, model %0b", write ? "write" : "read", addr,
                   x.count, error, x.slverr));
@@ -319,7 +321,12 @@ package tb_trk_env_pkg;
     // loop settings for a strong signal, written while no channel runs
     int unsigned if_step = IF_STEP_RESET;
 
+    // the gains are written too, so a run never rests on the reset values
     task fast_loops(int lock_ms = 8, int loss_ms = 100, int margin = 2, int shift = 3);
+      wr(REG_PLL_PULL_IN, PLL_PULL_IN_RESET);
+      wr(REG_PLL_TRACK, PLL_TRACK_RESET);
+      wr(REG_FLL_GAIN, FLL_GAIN_RESET);
+      wr(REG_DLL_GAIN, DLL_GAIN_RESET);
       wr(REG_LOCK_CFG, lock_cfg('h73, 'h33, shift));
       wr(REG_LOCK_TIME, lock_time(lock_ms, loss_ms));
       wr(REG_PULL_IN_CFG, pull_in_cfg(1500, margin));

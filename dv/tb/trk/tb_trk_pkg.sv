@@ -144,6 +144,16 @@ package tb_trk_pkg;
   localparam int STAT_STOPPED_MISSING = 9;
   localparam int STAT_IRQ_CYCLES = 10;
   localparam int STAT_START_NOTES = 11;
+  localparam int STAT_WRONG_DUMPS = 12;
+  localparam int STAT_WRONG_RESULTS = 13;
+  localparam int STAT_WRONG_COMMITS = 14;
+  localparam int STAT_WRONG_STARTS = 15;
+  localparam int STAT_WRONG_IRQ = 16;
+  localparam int STAT_WRONG_BITS = 17;
+
+  // mismatches of register accesses, by kind
+  longint wrong_reads = 0;
+  longint wrong_slverr = 0;
 
   // error accounting
   int errors = 0;
@@ -407,6 +417,14 @@ package tb_trk_pkg;
         tb_trk_stat(STAT_STARTS), tb_trk_stat(STAT_BITS), tb_trk_stat(STAT_BITS_DROPPED),
         tb_trk_stat(STAT_TICKS), tb_trk_stat(STAT_STOPPED_MISSING), tb_trk_stat(STAT_IRQ_CYCLES),
         tb_trk_stat(STAT_START_NOTES));
+    $display(
+        "tb_trk: mismatches: %0d dumps, %0d results, %0d commit cycles, %0d starts, %0d irq cycles, %0d read data, %0d PSLVERR, %0d bits against the signal",
+        tb_trk_stat(STAT_WRONG_DUMPS), tb_trk_stat(STAT_WRONG_RESULTS), tb_trk_stat(STAT_WRONG_COMMITS),
+        tb_trk_stat(STAT_WRONG_STARTS), tb_trk_stat(STAT_WRONG_IRQ), wrong_reads, wrong_slverr,
+        tb_trk_stat(STAT_WRONG_BITS));
+    for (int c = 0; c < CHANNELS; c++)
+      if (tb_trk_truth_bits(c) > 0) $display("tb_trk: channel %0d: %0d bits checked against the signal", c,
+                                             tb_trk_truth_bits(c));
     $display("tb_trk: %s %s: %0d checks, %0d errors, %0d register accesses, %0d hits, %0d fe_clk cycles",
              test, errors == 0 ? "PASSED" : "FAILED", longint'(checks) + model_checks, errors,
              reg_accesses, hits_seen, fe_cycles);

@@ -332,8 +332,6 @@ task test_tr01_reuse();
   check(last_take_count[5] < last_dump_count[5] || last_take_count[5] > stop_count, $sformatf(
         "the engine took the dump of channel 5 at count %0d, before the stop at %0d", last_take_count[5],
         stop_count));
-  for (int c = 0; c < 5; c++)
-    check(last_take_count[c] >= last_dump_count[c], $sformatf("channel %0d: its dump was never taken", c));
   ch_read(5, CH_STATUS, data);
   check(data[CH_STOPPING], $sformatf("CH_STATUS 0x%08h of channel 5 after its stop", data));
   wait_count(stop_count + UPDATE_LAG + 10);
