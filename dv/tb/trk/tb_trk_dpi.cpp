@@ -401,7 +401,8 @@ int tb_trk_cycle(long long n, int irq) {
   drain();
   match_starts(static_cast<uint64_t>(n));
   const bool expected = model.irq();
-  if (!check(expected == (irq != 0))) fail("irq %d in the cycle of count %lld, model %d", irq, n + 1, expected);
+  if (!check(expected == (irq != 0)) && ++bench.wrong_irq)
+    fail("irq %d in the cycle of count %lld, model %d", irq, n + 1, expected);
   if (irq) ++bench.irq_high_cycles;
 
   int mask = 0;
