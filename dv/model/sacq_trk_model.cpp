@@ -197,8 +197,9 @@ HitStart hit_start(uint64_t start_count, uint32_t code_phase, int doppler, uint6
 }
 
 // loop engine
-void Model::loop_seed(LoopState& state, uint32_t doppler_step) {
+void Model::loop_seed(LoopState& state, uint32_t doppler_step, bool no_bits) {
   state = LoopState{};
+  state.no_bits = no_bits;
   state.w = static_cast<int64_t>(static_cast<int32_t>(doppler_step)) * (int64_t{1} << 24);
 }
 
@@ -220,6 +221,10 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   int64_t fll_pair[2] = {wrap(state.ip_prev * ip + state.qp_prev * qp, 38),
                          wrap(state.ip_prev * qp - state.qp_prev * ip, 38)};
+  if (fll_pair[0] < 0) {
+    fll_pair[0] = -fll_pair[0];
+    fll_pair[1] = -fll_pair[1];
+  }
   scale(fll_pair, 2);
   const int64_t phi = vectoring(fll_pair[0], fll_pair[1]).angle;
 
@@ -258,7 +263,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   if (!was_track) {
     state.pull_ms = std::min<uint32_t>(state.pull_ms + 1, 65535);
-    state.lock_count = ok ? state.lock_count + 1 : 0;
+    state.lock_count = ok ? std::min<uint32_t>(state.lock_count + 1, 65535) : 0;
     if (state.lock_count >= at_least_one(gain_low(config.lock_time))) {
       state.track = true;
       state.lock_count = 0;
@@ -267,13 +272,16 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
       result.loss = true;
     }
   } else {
-    state.loss_count = bad ? state.loss_count + 1 : 0;
+    if (bad)
+      state.loss_count = std::min<uint32_t>(state.loss_count + 1, 65535);
+    else if (state.loss_count > 0)
+      --state.loss_count;
     if (state.loss_count >= at_least_one(gain_high(config.lock_time))) result.loss = true;
   }
 
   // bit synchronization
   const int m = dump.ms;
-  if (was_track && !was_synced) {
+  if (was_track && !was_synced && !state.no_bits) {
     if ((ip < 0) != (state.ip_prev < 0)) {
       if (state.histogram[m] < 255) ++state.histogram[m];
       const int h = state.histogram[m];
@@ -404,6 +412,12 @@ void Model::write(uint64_t n, uint32_t address, uint32_t data, bool strobe_ok, b
   if (write_.valid) throw std::logic_error("two writes in one cycle");
   bool error = !strobe_ok;
   if (strobe_ok && address == kChCmd && (data & 0xf) >= kChannels) error = true;
+
+  // the loop registers are fixed while any channel is busy
+  const bool loop_register = address >= kIfStep && address <= kCn0Cfg;
+  bool busy = false;
+  for (int index = 0; index < kChannels; ++index) busy = busy || !channel_idle(index);
+  if (strobe_ok && loop_register && busy) error = true;
   if (slverr) *slverr = error;
   write_ = Write{true, address, data, strobe_ok && !error};
   write_count_ = n;
@@ -523,7 +537,7 @@ uint32_t Model::channel_read(int index, uint32_t offset) const {
     case kChStatus:
       return channel_status(index);
     case kChSource:
-      return ch.g2 | (ch.software ? 1u << 10 : 0) | (static_cast<uint32_t>(ch.seq) << 16) |
+      return ch.g2 | (ch.software ? 1u << 10 : 0) | (ch.no_bits ? 1u << 11 : 0) | (static_cast<uint32_t>(ch.seq) << 16) |
              (static_cast<uint32_t>(ch.prn) << 24);
     case kChStartLo:
       return static_cast<uint32_t>(ch.start_sample);
@@ -599,6 +613,7 @@ void Model::cycle(uint8_t code) {
     ch.start_sample = start.start_sample;
     ch.g2 = start.g2;
     ch.software = start.software;
+    ch.no_bits = start.no_bits;
     ch.prn = it->prn;
     ch.seq = it->seq;
     ch.f0 = start.code_frac;
@@ -609,7 +624,7 @@ void Model::cycle(uint8_t code) {
     ch.track = ch.phase_lock = ch.bit_sync = false;
     ch.position = ch.cn0 = 0;
     ch.pending = Pending{};
-    loop_seed(ch.loop, start.doppler_step);
+    loop_seed(ch.loop, start.doppler_step, start.no_bits);
     const std::array<int8_t, kCodeChips> chips = code_from_g2(start.g2);
     ch.replica[0] = chips[kCodeChips - 1];
     std::copy(chips.begin(), chips.end(), ch.replica.begin() + 1);
@@ -700,6 +715,7 @@ void Model::software_start(uint64_t n, int index) {
   start.code_step = kCodeNominal + static_cast<uint32_t>(aid(start.doppler_step));
   start.g2 = static_cast<uint16_t>(start_g2_ & 0x3ff);
   start.software = true;
+  start.no_bits = (start_g2_ >> 16) & 1;
   issues_.push_back(issue);
 }
 
@@ -735,6 +751,7 @@ void Model::take_hit(uint64_t n, const Hit& hit) {
   start.doppler_step = plan.doppler_step;
   start.g2 = static_cast<uint16_t>(g2);
   start.software = false;
+  start.no_bits = hit.prn >= 120 && hit.prn <= 158;
   issues_.push_back(issue);
 }
 
@@ -829,7 +846,7 @@ void Model::apply_write(uint64_t n, const Write& write) {
       fifo_drops_ = 0;
       break;
     case kStartG2:
-      start_g2_ = data & 0x3ff;
+      start_g2_ = data & 0x103ff;
       break;
     case kStartSampleLo:
       start_sample_ = (start_sample_ & ~uint64_t{0xffffffff}) | data;
@@ -888,34 +905,47 @@ void Model::push_bits(uint64_t n) {
 }
 
 // correlation
+// the replicas are constant within a half chip, so the mixed samples are summed first and weighted at each
+// half-chip boundary
 void Model::correlate(int index, const uint8_t* codes, size_t count) {
   Channel& ch = channels_[index];
   uint32_t phase = ch.phase, cycles = ch.cycles, frac = ch.frac;
   const uint32_t carrier = ch.carrier, code = ch.code;
   int chip = ch.chip;
   int32_t ie = ch.sums[0], qe = ch.sums[1], ip = ch.sums[2], qp = ch.sums[3], il = ch.sums[4], ql = ch.sums[5];
+  int32_t run_i = 0, run_q = 0;
   const int8_t* replica = ch.replica.data();
   const int8_t* mix_i = kMix.i;
   const int8_t* mix_q = kMix.q;
 
-  for (size_t j = 0; j < count; ++j) {
-    const int entry = (codes[j] & 3) * 8 + static_cast<int>(phase >> 29);
-    const int32_t i = mix_i[entry], q = mix_q[entry];
+  auto weigh = [&]() {
     const int half = static_cast<int>(frac >> 31);
     const int32_t prompt = replica[chip + 1];
     const int32_t early = replica[chip + 1 + half];
     const int32_t late = replica[chip + half];
-    ie += early * i;
-    qe += early * q;
-    ip += prompt * i;
-    qp += prompt * q;
-    il += late * i;
-    ql += late * q;
+    ie += early * run_i;
+    qe += early * run_q;
+    ip += prompt * run_i;
+    qp += prompt * run_q;
+    il += late * run_i;
+    ql += late * run_q;
+    run_i = run_q = 0;
+  };
+
+  for (size_t j = 0; j < count; ++j) {
+    const int entry = (codes[j] & 3) * 8 + static_cast<int>(phase >> 29);
+    run_i += mix_i[entry];
+    run_q += mix_q[entry];
 
     const uint32_t next_phase = phase + carrier;
     cycles += next_phase < phase;
     phase = next_phase;
     const uint32_t next_frac = frac + code;
+    if (((next_frac ^ frac) >> 31) == 0) {
+      frac = next_frac;
+      continue;
+    }
+    weigh();
     const bool carry = next_frac < frac;
     frac = next_frac;
     if (carry && ++chip == kCodeChips) {
@@ -930,6 +960,7 @@ void Model::correlate(int index, const uint8_t* codes, size_t count) {
       ie = qe = ip = qp = il = ql = 0;
     }
   }
+  weigh();
 
   ch.phase = phase;
   ch.cycles = cycles;

@@ -64,13 +64,10 @@ module sacq_arb #(
   // inputs of an idle bank hold while the other banks are accessed.
   wire [BANK_WORD_W-1:0] rdata[0:BANKS-1];
 
-  // the RAM pins are read by the bound properties
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BANKS-1:0] bank_ce;
-  wire [BANKS-1:0] bank_we;
+  // bank accesses, presented to each bank's access registers
+  wire [BANKS-1:0] bank_access;
+  wire [BANKS-1:0] bank_write;
   wire [BANK_ADDR_W-1:0] bank_addr[0:BANKS-1];
-  wire [BANK_WORD_W-1:0] bank_wdata[0:BANKS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar bank;
   generate
@@ -78,26 +75,32 @@ module sacq_arb #(
       wire wr_hit = rst_n && wr_grant && (s_wr_bank == bank);
       wire crs_hit = rst_n && crs_grant && (s_crs_bank == bank);
       wire fin_hit = rst_n && fin_grant && (s_fin_bank == bank);
-      wire [BANK_ADDR_W-1:0] hit_addr = wr_hit ? s_wr_addr : crs_hit ? s_crs_addr : s_fin_addr;
 
+      assign bank_access[bank] = wr_hit || crs_hit || fin_hit;
+      assign bank_write[bank]  = wr_hit;
+      assign bank_addr[bank]   = wr_hit ? s_wr_addr : crs_hit ? s_crs_addr : s_fin_addr;
+
+      // only the row buffer reads the registered RAM pins
+      /* verilator lint_off PINCONNECTEMPTY */
       sacq_ram_access #(
           .DEPTH(BANK_WORDS),
           .WIDTH(BANK_WORD_W)
       ) ram (
           .clk      (clk),
           .clear    (!rst_n),
-          .access   (wr_hit || crs_hit || fin_hit),
-          .write    (wr_hit),
-          .addr     (hit_addr),
+          .access   (bank_access[bank]),
+          .write    (bank_write[bank]),
+          .addr     (bank_addr[bank]),
           .wdata    (s_wr_data),
           .rdata    (rdata[bank]),
-          .ram_ce   (bank_ce[bank]),
-          .ram_we   (bank_we[bank]),
-          .ram_addr (bank_addr[bank]),
-          .ram_wdata(bank_wdata[bank]),
+          .ram_ce   (),
+          .ram_we   (),
+          .ram_addr (),
+          .ram_wdata(),
           .sleep    (sleep[bank]),
           .awake    (awake[bank])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
@@ -143,16 +146,36 @@ module sacq_arb #(
     crs_rdata_mux = {BANK_WORD_W{1'b0}};
     fin_rdata_mux = {BANK_WORD_W{1'b0}};
     for (source = 0; source < BANKS; source = source + 1) begin
-      if (s_crs_rvalid && (crs_return_bank == source[BANK_SEL_W-1:0])) begin
+      if (crs_return_bank == source[BANK_SEL_W-1:0]) begin
         crs_rdata_mux = crs_rdata_mux | rdata[source];
       end
-      if (s_fin_rvalid && (fin_return_bank == source[BANK_SEL_W-1:0])) begin
+      if (fin_return_bank == source[BANK_SEL_W-1:0]) begin
         fin_rdata_mux = fin_rdata_mux | rdata[source];
       end
     end
   end
 
-  assign s_crs_rdata = crs_rdata_mux;
-  assign s_fin_rdata = fin_rdata_mux;
+  // Each read port keeps its last returned word, because a bank's read
+  // register also serves the other reader, so read data moves only with a
+  // return.
+  reg [BANK_WORD_W-1:0] crs_held_reg;
+  reg [BANK_WORD_W-1:0] fin_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      crs_held_reg <= {BANK_WORD_W{1'b0}};
+      fin_held_reg <= {BANK_WORD_W{1'b0}};
+    end else begin
+      if (s_crs_rvalid) begin
+        crs_held_reg <= crs_rdata_mux;
+      end
+      if (s_fin_rvalid) begin
+        fin_held_reg <= fin_rdata_mux;
+      end
+    end
+  end
+
+  assign s_crs_rdata = s_crs_rvalid ? crs_rdata_mux : crs_held_reg;
+  assign s_fin_rdata = s_fin_rvalid ? fin_rdata_mux : fin_held_reg;
 
 endmodule

@@ -84,9 +84,6 @@ module sacq_trk_loop (
   localparam integer CN0_SUM_W = 32;
   localparam integer HALF_S1_W = CN0_S1_W / 2;
   localparam integer LD_SCALED_W = LD_W + 8;
-  localparam [COUNTER_W-1:0] COUNTER_MAX = {COUNTER_W{1'b1}};
-  localparam [HIST_W-1:0] HIST_MAX = {HIST_W{1'b1}};
-  localparam [MS_W-1:0] LAST_MS = 5'd19;
   localparam [STEP_W-1:0] CODE_BASE = TRK_CODE_NOMINAL;
   localparam [B_W-1:0] AID_CONSTANT = AID_K[B_W-1:0];
   localparam [A_W-1:0] LOG_CONSTANT = LOG2_DB[A_W-1:0];
@@ -113,62 +110,68 @@ module sacq_trk_loop (
   localparam integer STEP_COUNT_W = 5;
 
   // configuration fields
+  // the register bits above the fields and the log field's top bits carry nothing for the loop
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0] unused_config = {lock_cfg[31:20], pull_in_cfg[31:24], cn0_cfg[15:12]};
-  wire [ 7:0] unused_log = cn0_cfg[11:4];
+  wire    [            15:0] unused_config = {lock_cfg[31:20], cn0_cfg[15:12]};
+  wire    [             7:0] unused_log = cn0_cfg[11:4];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [GAIN_W-1:0] k1_pull_in = pll_pull_in[15:0];
-  wire [GAIN_W-1:0] k2_pull_in = pll_pull_in[31:16];
-  wire [GAIN_W-1:0] k1_track = pll_track[15:0];
-  wire [GAIN_W-1:0] k2_track = pll_track[31:16];
-  wire [7:0] lock_threshold = lock_cfg[7:0];
-  wire [7:0] loss_threshold = lock_cfg[15:8];
-  wire [3:0] lock_shift = lock_cfg[19:16];
-  wire [COUNTER_W-1:0] lock_limit = (lock_time[15:0] == 16'd0) ? 16'd1 : lock_time[15:0];
-  wire [COUNTER_W-1:0] loss_limit = (lock_time[31:16] == 16'd0) ? 16'd1 : lock_time[31:16];
-  wire [COUNTER_W-1:0] pull_limit = (pull_in_cfg[15:0] == 16'd0) ? 16'd1 : pull_in_cfg[15:0];
-  wire [HIST_W-1:0] bitsync_margin = pull_in_cfg[23:16];
-  wire [3:0] cn0_log = (cn0_cfg[3:0] > LOG_LIMIT) ? LOG_LIMIT : cn0_cfg[3:0];
-  wire [15:0] cn0_offset = cn0_cfg[31:16];
+  wire    [      GAIN_W-1:0] k1_pull_in = pll_pull_in[15:0];
+  wire    [      GAIN_W-1:0] k2_pull_in = pll_pull_in[31:16];
+  wire    [      GAIN_W-1:0] k1_track = pll_track[15:0];
+  wire    [      GAIN_W-1:0] k2_track = pll_track[31:16];
+  wire    [             7:0] lock_threshold = lock_cfg[7:0];
+  wire    [             7:0] loss_threshold = lock_cfg[15:8];
+  wire    [             3:0] lock_shift = lock_cfg[19:16];
+  wire    [             3:0] cn0_log = (cn0_cfg[3:0] > LOG_LIMIT) ? LOG_LIMIT : cn0_cfg[3:0];
+  wire    [            15:0] cn0_offset = cn0_cfg[31:16];
 
   // sequencer and request registers
-  reg  [STATE_CODE_W-1:0] state_reg;
-  reg  [STEP_COUNT_W-1:0] step_reg;
-  reg                     first_idle_reg;
-  reg  [    SETTLE_W-1:0] settle_reg;
-  reg  [   CHANNEL_W-1:0] channel_reg;
-  reg  [   CHANNEL_W-1:0] last_reg;
-  reg  [     STATE_W-1:0] loop_reg;
-  reg  [       ACC_W-1:0] ie_reg;
-  reg  [       ACC_W-1:0] qe_reg;
-  reg  [       ACC_W-1:0] ip_reg;
-  reg  [       ACC_W-1:0] qp_reg;
-  reg  [       ACC_W-1:0] il_reg;
-  reg  [       ACC_W-1:0] ql_reg;
-  reg  [       GEN_W-1:0] generation_reg;
-  reg  [        MS_W-1:0] ms_reg;
+  reg     [STATE_CODE_W-1:0] state_reg;
+  reg     [STEP_COUNT_W-1:0] step_reg;
+  reg                        first_idle_reg;
+  reg     [    SETTLE_W-1:0] settle_reg;
+  reg     [   CHANNEL_W-1:0] channel_reg;
+  reg     [   CHANNEL_W-1:0] last_reg;
+  reg     [     STATE_W-1:0] loop_reg;
+  reg     [       ACC_W-1:0] ie_reg;
+  reg     [       ACC_W-1:0] qe_reg;
+  reg     [       ACC_W-1:0] ip_reg;
+  reg     [       ACC_W-1:0] qp_reg;
+  reg     [       ACC_W-1:0] il_reg;
+  reg     [       ACC_W-1:0] ql_reg;
+  reg     [       GEN_W-1:0] generation_reg;
+  reg     [        MS_W-1:0] ms_reg;
 
-  wire                    awake;
-  wire                    cordic_done;
-  wire [    CORDIC_W-1:0] cordic_magnitude;
-  wire [     ANGLE_W-1:0] cordic_angle;
-  wire [       SUM_W-1:0] sum;
-  wire [  EXPONENT_W-1:0] log_exponent;
-  wire [  MANTISSA_W-1:0] log_mantissa;
-  wire [    CORDIC_W-1:0] scaled0;
-  wire [    CORDIC_W-1:0] scaled1;
-  wire [    CORDIC_W-1:0] scaled2;
-  wire [    CORDIC_W-1:0] scaled3;
+  wire                       awake;
+  wire                       cordic_done;
+  wire    [    CORDIC_W-1:0] cordic_magnitude;
+  wire    [     ANGLE_W-1:0] cordic_angle;
+  wire    [       SUM_W-1:0] sum;
+  wire    [  EXPONENT_W-1:0] log_exponent;
+  wire    [  MANTISSA_W-1:0] log_mantissa;
+  wire    [    CORDIC_W-1:0] scaled0;
+  wire    [    CORDIC_W-1:0] scaled1;
+  wire    [    CORDIC_W-1:0] scaled2;
+  wire    [    CORDIC_W-1:0] scaled3;
 
   // The kind is read in the take cycle, because a stop can replace a waiting
   // dump request between the grant and the take.
-  wire take_valid = ch_req[channel_reg];
-  wire [REQ_KIND_W-1:0] take_kind = ch_req_kind[channel_reg*REQ_KIND_W+:REQ_KIND_W];
+  // The channel buses are padded to a power of two, so an index past the
+  // last channel reads zeros instead of an undefined value.
+  localparam integer CH_PAD = 1 << CHANNEL_W;
+  wire    [CH_PAD-1:0] req_padded = {{(CH_PAD - CH) {1'b0}}, ch_req};
+  wire    [CH_PAD*REQ_KIND_W-1:0] kind_padded = {{((CH_PAD - CH) * REQ_KIND_W) {1'b0}}, ch_req_kind};
+  wire    [CH_PAD*STEP_W-1:0] seed_padded = {{((CH_PAD - CH) * STEP_W) {1'b0}}, ch_seed_doppler};
+  wire    [CH_PAD-1:0] no_bits_padded = {{(CH_PAD - CH) {1'b0}}, ch_seed_no_bits};
+  wire    [CH_PAD*DUMP_W-1:0] dump_padded = {{((CH_PAD - CH) * DUMP_W) {1'b0}}, ch_dump};
+
+  wire                       take_valid = req_padded[channel_reg];
+  wire    [  REQ_KIND_W-1:0] take_kind = kind_padded[channel_reg*REQ_KIND_W+:REQ_KIND_W];
 
   // round-robin arbiter, starting after the channel served last
-  reg  [   CHANNEL_W-1:0] grant_channel;
-  reg                     grant_found;
-  integer                 candidate;
+  reg     [   CHANNEL_W-1:0] grant_channel;
+  reg                        grant_found;
+  integer                    candidate;
 
   always @(*) begin
     grant_channel = {CHANNEL_W{1'b0}};
@@ -224,7 +227,10 @@ module sacq_trk_loop (
   wire [CN0_S2_W-1:0] s2_state = loop_reg[S2_LSB+:CN0_S2_W];
   wire [COUNT_CN0_W-1:0] cn0_count_state = loop_reg[CN0_COUNT_LSB+:COUNT_CN0_W];
   wire [CN0_W-1:0] cn0_state = loop_reg[CN0_LSB+:CN0_W];
-  wire [HIST_W-1:0] bin_state = loop_reg[HIST_LSB+ms_reg*HIST_W+:HIST_W];
+  localparam integer BINS_PAD = 1 << MS_W;
+  wire [BINS_PAD*HIST_W-1:0] bins_padded = {{((BINS_PAD - MS_PER_BIT) * HIST_W) {1'b0}},
+      loop_reg[HIST_LSB+:MS_PER_BIT*HIST_W]};
+  wire [HIST_W-1:0] bin_state = bins_padded[ms_reg*HIST_W+:HIST_W];
 
   // gains of the mode before the dump
   wire [GAIN_W-1:0] k1 = track_state ? k1_track : k1_pull_in;
@@ -233,11 +239,11 @@ module sacq_trk_loop (
   wire [GAIN_W-1:0] kd = track_state ? dll_gain[31:16] : dll_gain[15:0];
 
   // state RAM reader, which runs beside the phase discriminator
-  reg                    reading_reg;
-  reg                    loaded_reg;
-  reg [      WORD_W-1:0] read_word_reg;
+  reg reading_reg;
+  reg loaded_reg;
+  reg [WORD_W-1:0] read_word_reg;
   reg [READ_LATENCY-1:0] read_pipe_reg;
-  reg [      WORD_W-1:0] read_pipe_word_reg [0:READ_LATENCY-1];
+  reg [WORD_W-1:0] read_pipe_word_reg[0:READ_LATENCY-1];
   wire read_issue = reading_reg && awake;
 
   always @(posedge fe_gclk) begin
@@ -283,8 +289,11 @@ module sacq_trk_loop (
   wire [WORD_W-1:0] access_word = write_issue ? step_reg[WORD_W-1:0] : read_word_reg;
   wire [RAM_ADDR_W-1:0] access_addr = (access_word == LAST_WORD) ? {3'b110, channel_reg} :
       {channel_reg[CHANNEL_W-1:0], access_word[2:0]};
-  wire [RAM_WIDTH-1:0] write_data = loop_reg[access_word*RAM_WIDTH+:RAM_WIDTH];
+  localparam integer WORDS_PAD = 1 << WORD_W;
+  wire [WORDS_PAD*RAM_WIDTH-1:0] words_padded = {{((WORDS_PAD - WORDS) * RAM_WIDTH) {1'b0}}, loop_reg};
+  wire [RAM_WIDTH-1:0] write_data = words_padded[access_word*RAM_WIDTH+:RAM_WIDTH];
   wire [RAM_WIDTH-1:0] read_data;
+  // the RAM pins are for the bound checkers and a probe, the engine does not read them back
   /* verilator lint_off UNUSEDSIGNAL */
   wire ram_ce;
   wire ram_we;
@@ -296,19 +305,19 @@ module sacq_trk_loop (
       .DEPTH(RAM_DEPTH),
       .WIDTH(RAM_WIDTH)
   ) u_state_ram (
-      .clk     (fe_gclk),
-      .clear   (!fe_rst_n),
-      .access  (read_issue || write_issue),
-      .write   (write_issue),
-      .addr    (access_addr),
-      .wdata   (write_data),
-      .rdata   (read_data),
-      .ram_ce  (ram_ce),
-      .ram_we  (ram_we),
-      .ram_addr(ram_addr),
+      .clk      (fe_gclk),
+      .clear    (!fe_rst_n),
+      .access   (read_issue || write_issue),
+      .write    (write_issue),
+      .addr     (access_addr),
+      .wdata    (write_data),
+      .rdata    (read_data),
+      .ram_ce   (ram_ce),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
       .ram_wdata(ram_wdata),
-      .sleep   (ram_sleep),
-      .awake   (awake)
+      .sleep    (ram_sleep),
+      .awake    (awake)
   );
 
   // scaling inputs: the prompt pair, the frequency pair, or the four arms
@@ -358,19 +367,19 @@ module sacq_trk_loop (
   );
 
   // CORDIC operands
-  reg  [CORDIC_W-1:0] late_x_reg;
-  reg  [CORDIC_W-1:0] late_y_reg;
-  reg  [CORDIC_W-1:0] early_reg;
-  reg  [CORDIC_W-1:0] late_reg;
-  wire                early_flip = scaled0[CORDIC_W-1];
-  wire                late_flip = scaled2[CORDIC_W-1];
+  reg [CORDIC_W-1:0] late_x_reg;
+  reg [CORDIC_W-1:0] late_y_reg;
+  reg [CORDIC_W-1:0] early_reg;
+  reg [CORDIC_W-1:0] late_reg;
+  wire early_flip = scaled0[CORDIC_W-1];
+  wire late_flip = scaled2[CORDIC_W-1];
   wire [CORDIC_W-1:0] envelope_sum = early_reg + late_reg;
   wire [CORDIC_W-1:0] envelope_difference = early_reg - late_reg;
   wire                cordic_start = (step_reg == {STEP_COUNT_W{1'b0}}) &&
       (state_reg == ST_PLL || state_reg == ST_FLL || state_reg == ST_EARLY ||
        state_reg == ST_LATE || state_reg == ST_DIVIDE);
-  reg  [CORDIC_W-1:0] cordic_x;
-  reg  [CORDIC_W-1:0] cordic_y;
+  reg [CORDIC_W-1:0] cordic_x;
+  reg [CORDIC_W-1:0] cordic_y;
 
   always @(*) begin
     cordic_x = scaled0;
@@ -407,21 +416,21 @@ module sacq_trk_loop (
   end
 
   // multiplier program
-  reg  [  ANGLE_W-1:0] theta_reg;
-  reg  [  ANGLE_W-1:0] phi_reg;
-  reg  [  ANGLE_W-1:0] d_reg;
-  reg                  alu_issue;
-  reg                  alu_first;
-  reg                  alu_negate;
-  reg  [  SHIFT_W-1:0] alu_shift;
-  reg  [      A_W-1:0] alu_a;
-  reg  [      B_W-1:0] alu_b;
+  reg  [   ANGLE_W-1:0] theta_reg;
+  reg  [   ANGLE_W-1:0] phi_reg;
+  reg  [   ANGLE_W-1:0] d_reg;
+  reg                   alu_issue;
+  reg                   alu_first;
+  reg                   alu_negate;
+  reg  [   SHIFT_W-1:0] alu_shift;
+  reg  [       A_W-1:0] alu_a;
+  reg  [       B_W-1:0] alu_b;
   reg  [EXPONENT_W-1:0] exponent_num_reg;
   reg  [EXPONENT_W-1:0] exponent_den_reg;
-  wire [STEP_W-1:0] w_step = w_state[FREQ_W-1:FREQ_SHIFT];
-  wire [HALF_S1_W-1:0] s1_low = s1_state[HALF_S1_W-1:0];
-  wire [HALF_S1_W-1:0] s1_high = s1_state[CN0_S1_W-1:HALF_S1_W];
-  wire [EXPONENT_W:0] exponent_difference = {1'b0, exponent_num_reg} - {1'b0, exponent_den_reg};
+  wire [    STEP_W-1:0] w_step = w_state[FREQ_W-1:FREQ_SHIFT];
+  wire [ HALF_S1_W-1:0] s1_low = s1_state[HALF_S1_W-1:0];
+  wire [ HALF_S1_W-1:0] s1_high = s1_state[CN0_S1_W-1:HALF_S1_W];
+  wire [  EXPONENT_W:0] exponent_difference = {1'b0, exponent_num_reg} - {1'b0, exponent_den_reg};
 
   function [A_W-1:0] signed_a;
     input [ANGLE_W-1:0] value;
@@ -609,57 +618,63 @@ module sacq_trk_loop (
   reg bad_reg;
   reg [NBP_W-1:0] nbp_reg;
 
-  // lock counters
-  wire [COUNTER_W-1:0] pull_step = (pull_state == COUNTER_MAX) ? pull_state : pull_state + 1'b1;
-  wire [COUNTER_W-1:0] lock_step = (lock_count_state == COUNTER_MAX) ? lock_count_state :
-      lock_count_state + 1'b1;
-  wire [COUNTER_W-1:0] lock_count_next = ok_reg ? lock_step : {COUNTER_W{1'b0}};
-  wire locked = (lock_count_next >= lock_limit);
-  wire pull_expired = (pull_step >= pull_limit);
-  wire [COUNTER_W-1:0] loss_up = (loss_count_state == COUNTER_MAX) ? loss_count_state :
-      loss_count_state + 1'b1;
-  wire [COUNTER_W-1:0] loss_down = (loss_count_state == {COUNTER_W{1'b0}}) ? loss_count_state :
-      loss_count_state - 1'b1;
-  wire [COUNTER_W-1:0] loss_count_next = bad_reg ? loss_up : loss_down;
-  wire lost_next = track_state ? (loss_count_next >= loss_limit) : (!locked && pull_expired);
-
-  // bit synchronizer
-  wire bit_sync_run = track_state && !synced_state && !no_bits_state;
-  wire sign_change = ip_reg[ACC_W-1] != ipp_state[ACC_W-1];
-  wire [HIST_W-1:0] bin_next = (sign_change && bin_state != HIST_MAX) ? bin_state + 1'b1 : bin_state;
-  reg [MS_W-1:0] best_next;
-  reg [HIST_W-1:0] best_count_next;
-  reg [HIST_W-1:0] second_next;
-
-  always @(*) begin
-    best_next       = best_state;
-    best_count_next = best_count_state;
-    second_next     = second_state;
-    if (ms_reg == best_state) begin
-      best_count_next = bin_next;
-    end else if (bin_next > best_count_state) begin
-      second_next     = best_count_state;
-      best_next       = ms_reg;
-      best_count_next = bin_next;
-    end else if (bin_next > second_state) begin
-      second_next = bin_next;
-    end
-  end
-
-  wire [HIST_W:0] sync_floor = {1'b0, second_next} + {1'b0, bitsync_margin};
-  wire synced_next = ({1'b0, best_count_next} >= sync_floor);
-
-  // data bits
-  wire [MS_W-1:0] bit_last_ms = (best_state == {MS_W{1'b0}}) ? LAST_MS : best_state - 1'b1;
-  wire bit_first = (ms_reg == best_state);
-  wire active_next = bit_first || active_state;
-  wire signed [BIT_SUM_W-1:0] ip_wide = {{(BIT_SUM_W - ACC_W) {ip_reg[ACC_W-1]}}, ip_reg};
-  wire [BIT_SUM_W-1:0] bit_sum_next = bit_first ? ip_wide : bit_sum_state + ip_wide;
-  wire bit_complete = synced_state && active_next && (ms_reg == bit_last_ms);
+  // counters, bit synchronizer and data bits
+  wire [COUNTER_W-1:0] pull_next;
+  wire [COUNTER_W-1:0] lock_count_next;
+  wire [COUNTER_W-1:0] loss_count_next;
+  wire track_next;
+  wire lost_next;
+  wire bit_sync_run;
+  wire [HIST_W-1:0] bin_next;
+  wire [MS_W-1:0] best_next;
+  wire [HIST_W-1:0] best_count_next;
+  wire [HIST_W-1:0] second_next;
+  wire synced_next;
+  wire active_next;
+  wire [BIT_SUM_W-1:0] bit_sum_next;
+  wire bit_complete;
+  wire bit_value_next;
   reg lost_reg;
   reg bit_valid_reg;
   reg bit_value_reg;
   reg [BIT_INDEX_W-1:0] bit_index_reg;
+
+  sacq_trk_loop_update u_update (
+      .lock_time           (lock_time),
+      .pull_in_cfg         (pull_in_cfg),
+      .ok                  (ok_reg),
+      .bad                 (bad_reg),
+      .ms                  (ms_reg),
+      .ip                  (ip_reg),
+      .ip_previous_negative(ipp_state[ACC_W-1]),
+      .track               (track_state),
+      .synced              (synced_state),
+      .no_bits             (no_bits_state),
+      .active              (active_state),
+      .pull                (pull_state),
+      .lock_count          (lock_count_state),
+      .loss_count          (loss_count_state),
+      .best                (best_state),
+      .best_count          (best_count_state),
+      .second              (second_state),
+      .bin                 (bin_state),
+      .bit_sum             (bit_sum_state),
+      .pull_next           (pull_next),
+      .lock_count_next     (lock_count_next),
+      .loss_count_next     (loss_count_next),
+      .track_next          (track_next),
+      .lost                (lost_next),
+      .bit_sync_run        (bit_sync_run),
+      .bin_next            (bin_next),
+      .best_next           (best_next),
+      .best_count_next     (best_count_next),
+      .second_next         (second_next),
+      .synced_next         (synced_next),
+      .active_next         (active_next),
+      .bit_sum_next        (bit_sum_next),
+      .bit_complete        (bit_complete),
+      .bit_value           (bit_value_next)
+  );
 
   // C/N0 sums
   wire [ACC_W-1:0] ip_magnitude = ip_negative ? -ip_reg : ip_reg;
@@ -706,12 +721,12 @@ module sacq_trk_loop (
   );
 
   // seeded state
-  wire [STEP_W-1:0] seed_doppler = ch_seed_doppler[channel_reg*STEP_W+:STEP_W];
+  wire [STEP_W-1:0] seed_doppler = seed_padded[channel_reg*STEP_W+:STEP_W];
   wire [STATE_W-1:0] seed_state = ({{(STATE_W - FREQ_W) {1'b0}}, seed_doppler, {FREQ_SHIFT{1'b0}}}) |
-      ({{(STATE_W - 1) {1'b0}}, ch_seed_no_bits[channel_reg]} << NO_BITS_BIT);
+      ({{(STATE_W - 1) {1'b0}}, no_bits_padded[channel_reg]} << NO_BITS_BIT);
 
   // sequencer
-  wire [DUMP_W-1:0] dump_word = ch_dump[channel_reg*DUMP_W+:DUMP_W];
+  wire [DUMP_W-1:0] dump_word = dump_padded[channel_reg*DUMP_W+:DUMP_W];
   wire ram_step = (state_reg == ST_SEED || state_reg == ST_WRITE);
   wire last_write = write_issue && (step_reg[WORD_W-1:0] == LAST_WORD);
 
@@ -763,11 +778,11 @@ module sacq_trk_loop (
           if (cordic_done) begin
             step_reg <= {STEP_COUNT_W{1'b0}};
             case (state_reg)
-              ST_PLL: state_reg <= ST_CROSS;
-              ST_FLL: state_reg <= ST_EARLY;
+              ST_PLL:   state_reg <= ST_CROSS;
+              ST_FLL:   state_reg <= ST_EARLY;
               ST_EARLY: state_reg <= ST_LATE;
-              ST_LATE: state_reg <= ST_DIVIDE;
-              default: state_reg <= ST_PRODUCTS;
+              ST_LATE:  state_reg <= ST_DIVIDE;
+              default:  state_reg <= ST_PRODUCTS;
             endcase
           end
         end
@@ -827,11 +842,11 @@ module sacq_trk_loop (
   always @(posedge fe_gclk) begin
     if (cordic_done) begin
       case (state_reg)
-        ST_PLL: theta_reg <= cordic_angle;
-        ST_FLL: phi_reg <= cordic_angle;
+        ST_PLL:   theta_reg <= cordic_angle;
+        ST_FLL:   phi_reg <= cordic_angle;
         ST_EARLY: early_reg <= cordic_magnitude;
-        ST_LATE: late_reg <= cordic_magnitude;
-        default: d_reg <= cordic_angle;
+        ST_LATE:  late_reg <= cordic_magnitude;
+        default:  d_reg <= cordic_angle;
       endcase
     end
     if (state_reg == ST_CROSS && step_reg == 5'd3) begin
@@ -842,9 +857,9 @@ module sacq_trk_loop (
     end
     if (state_reg == ST_PRODUCTS) begin
       case (step_reg)
-        5'd4: carrier_reg <= carrier_next;
-        5'd7: code_reg <= CODE_BASE + sum_high26;
-        5'd8: code_reg <= code_reg + sum_high16;
+        5'd4:  carrier_reg <= carrier_next;
+        5'd7:  code_reg <= CODE_BASE + sum_high26;
+        5'd8:  code_reg <= code_reg + sum_high16;
         5'd12: nbp_reg <= sum[NBP_W-1:0];
         5'd16: ok_reg <= (ld_scaled >= sum_signed);
         5'd18: bad_reg <= (ld_scaled < sum_signed);
@@ -855,7 +870,7 @@ module sacq_trk_loop (
     if (state_reg == ST_UPDATE) begin
       lost_reg      <= lost_next;
       bit_valid_reg <= bit_complete;
-      bit_value_reg <= bit_complete && bit_sum_next[BIT_SUM_W-1];
+      bit_value_reg <= bit_value_next;
       bit_index_reg <= bit_complete ? bit_index_state : {BIT_INDEX_W{1'b0}};
     end
     if (state_reg == ST_CN0) begin
@@ -888,7 +903,7 @@ module sacq_trk_loop (
     end
     if (state_reg == ST_PRODUCTS) begin
       case (step_reg)
-        5'd3: loop_reg[W_LSB+:FREQ_W] <= w_next;
+        5'd3:  loop_reg[W_LSB+:FREQ_W] <= w_next;
         5'd10: loop_reg[LD_LSB+:LD_W] <= ld_next;
         5'd12: loop_reg[LP_LSB+:LD_W] <= lp_next;
         default: begin
@@ -898,16 +913,10 @@ module sacq_trk_loop (
     if (state_reg == ST_UPDATE) begin
       loop_reg[IPP_LSB+:ACC_W] <= ip_reg;
       loop_reg[QPP_LSB+:ACC_W] <= qp_reg;
-      if (!track_state) begin
-        loop_reg[PULL_LSB+:COUNTER_W] <= pull_step;
-        loop_reg[LOCK_COUNT_LSB+:COUNTER_W] <= locked ? {COUNTER_W{1'b0}} : lock_count_next;
-        if (locked) begin
-          loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= {COUNTER_W{1'b0}};
-          loop_reg[TRACK_BIT] <= 1'b1;
-        end
-      end else begin
-        loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
-      end
+      loop_reg[PULL_LSB+:COUNTER_W] <= pull_next;
+      loop_reg[LOCK_COUNT_LSB+:COUNTER_W] <= lock_count_next;
+      loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
+      loop_reg[TRACK_BIT] <= track_next;
       if (bit_sync_run) begin
         loop_reg[HIST_LSB+ms_reg*HIST_W+:HIST_W] <= bin_next;
         loop_reg[BEST_LSB+:MS_W] <= best_next;
@@ -937,13 +946,25 @@ module sacq_trk_loop (
   end
 
   // result word
-  reg [RES_W-1:0] result_reg;
-  wire [MS_W-1:0] position = synced_state ? best_state : {MS_W{1'b0}};
+  reg  [RES_W-1:0] result_reg;
+  wire [ MS_W-1:0] position = synced_state ? best_state : {MS_W{1'b0}};
 
   always @(posedge fe_gclk) begin
     if (last_write && state_reg == ST_WRITE) begin
-      result_reg <= {bit_index_reg, bit_value_reg, bit_valid_reg, lost_reg, cn0_state, position,
-                     synced_state, ok_reg, track_state, generation_reg, code_reg, carrier_reg};
+      result_reg <= {
+        bit_index_reg,
+        bit_value_reg,
+        bit_valid_reg,
+        lost_reg,
+        cn0_state,
+        position,
+        synced_state,
+        ok_reg,
+        track_state,
+        generation_reg,
+        code_reg,
+        carrier_reg
+      };
     end
   end
 
