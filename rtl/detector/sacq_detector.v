@@ -1,52 +1,29 @@
 module sacq_detector (
-    clk,
-    rst_n,
-    flush,
-    sleep,
-    awake,
-    busy,
-    s_valid,
-    s_first,
-    s_last,
-    s_index,
-    s_re,
-    s_im,
-    s_tag,
-    m_row_valid,
-    m_row_index,
-    m_row_job,
-    m_row_peak,
-    m_row_lag,
-    m_row_second,
-    m_row_second_lag,
-    m_row_sum,
-    m_row_sat
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        sleep,
+    output wire        awake,
+    output wire        busy,
+    input  wire        s_valid,
+    input  wire        s_first,
+    input  wire        s_last,
+    input  wire [10:0] s_index,
+    input  wire [15:0] s_re,
+    input  wire [15:0] s_im,
+    input  wire [18:0] s_tag,
+    output wire        m_row_valid,
+    output wire [ 4:0] m_row_index,
+    output wire        m_row_job,
+    output wire [27:0] m_row_peak,
+    output wire [10:0] m_row_lag,
+    output wire [27:0] m_row_second,
+    output wire [10:0] m_row_second_lag,
+    output wire [38:0] m_row_sum,
+    output wire        m_row_sat
 );
 
   `include "sacq_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire flush;
-  input wire sleep;
-  output wire awake;
-  output wire busy;
-  input wire s_valid;
-  input wire s_first;
-  input wire s_last;
-  input wire [FFT_LOG2-1:0] s_index;
-  input wire [DATA_W-1:0] s_re;
-  input wire [DATA_W-1:0] s_im;
-  input wire [TAG_W-1:0] s_tag;
-  output wire m_row_valid;
-  output wire [ROW_INDEX_W-1:0] m_row_index;
-  output wire m_row_job;
-  output wire [ROW_W-1:0] m_row_peak;
-  output wire [FFT_LOG2-1:0] m_row_lag;
-  output wire [ROW_W-1:0] m_row_second;
-  output wire [FFT_LOG2-1:0] m_row_second_lag;
-  output wire [ROW_SUM_W-1:0] m_row_sum;
-  output wire m_row_sat;
 
   localparam SQUARE_W = 2 * DATA_W - 1;
   localparam ENERGY_W = 2 * DATA_W;

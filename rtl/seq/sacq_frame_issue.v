@@ -1,151 +1,87 @@
-module sacq_frame_issue (
-    clk,
-    rst_n,
-    s_job_valid,
-    s_job_ready,
-    s_job_seq,
-    s_job_prn,
-    s_job_slot,
-    s_job_center,
-    s_job_rows,
-    s_job_m,
-    s_job_threshold,
-    cfg_if_step,
-    cfg_scale_code,
-    cfg_scale_signal,
-    cfg_scale_inverse,
-    cfg_prod_shift,
-    cfg_power_shift,
-    cfg_fine_threshold,
-    cap_filled,
-    cap_running,
-    stop,
-    aborting,
-    handoff_take,
-    handoff_level,
-    idle,
-    alloc_valid,
-    alloc_entry,
-    alloc_capture_error,
-    alloc_parity,
-    alloc_seq,
-    alloc_prn,
-    alloc_slot,
-    alloc_center,
-    alloc_rows,
-    alloc_m,
-    alloc_threshold,
-    alloc_if_step,
-    alloc_noise_exponent,
-    alloc_fine_threshold,
-    m_rs_cmd_valid,
-    m_rs_cmd_ready,
-    m_rs_cmd_code,
-    m_rs_cmd_slot,
-    m_rs_cmd_block,
-    m_rs_cmd_step_a,
-    m_rs_cmd_step_b,
-    rs_frame_ready,
-    rs_frame_start,
-    rs_frame_active_b,
-    rs_frame_tag_a,
-    rs_frame_tag_b,
-    rs_frame_schedule,
-    sp_clear_bank,
-    sp_clear_code,
-    sp_frame_start,
-    sp_frame_active,
-    sp_frame_block,
-    sp_frame_rotation,
-    sp_frame_prod_shift,
-    sp_frame_tag,
-    sp_frame_schedule,
-    sp_bank_written,
-    sp_code_written
+module sacq_frame_issue #(
+    parameter BANKS = 4,
+    parameter LANES = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // job queue head
+    input  wire        s_job_valid,
+    output wire        s_job_ready,
+    input  wire [ 7:0] s_job_seq,
+    input  wire [ 7:0] s_job_prn,
+    input  wire [ 5:0] s_job_slot,
+    input  wire [ 7:0] s_job_center,
+    input  wire [ 4:0] s_job_rows,
+    input  wire [ 4:0] s_job_m,
+    input  wire [15:0] s_job_threshold,
+
+    // live configuration
+    input wire [31:0] cfg_if_step,
+    input wire [10:0] cfg_scale_code,
+    input wire [10:0] cfg_scale_signal,
+    input wire [10:0] cfg_scale_inverse,
+    input wire [ 4:0] cfg_prod_shift,
+    input wire [ 4:0] cfg_power_shift,
+    input wire [15:0] cfg_fine_threshold,
+
+    // capture
+    input wire [BANKS-1:0] cap_filled,
+    input wire             cap_running,
+
+    // abort and handoff
+    input  wire       stop,
+    input  wire       aborting,
+    input  wire       handoff_take,
+    output wire [1:0] handoff_level,
+    output wire       idle,
+
+    // job allocation
+    output wire        alloc_valid,
+    output wire        alloc_entry,
+    output wire        alloc_capture_error,
+    output wire        alloc_parity,
+    output wire [ 7:0] alloc_seq,
+    output wire [ 7:0] alloc_prn,
+    output wire [ 5:0] alloc_slot,
+    output wire [ 7:0] alloc_center,
+    output wire [ 4:0] alloc_rows,
+    output wire [ 4:0] alloc_m,
+    output wire [15:0] alloc_threshold,
+    output wire [31:0] alloc_if_step,
+    output wire [ 7:0] alloc_noise_exponent,
+    output wire [15:0] alloc_fine_threshold,
+
+    // resampler
+    output wire        m_rs_cmd_valid,
+    input  wire        m_rs_cmd_ready,
+    output wire        m_rs_cmd_code,
+    output wire [ 5:0] m_rs_cmd_slot,
+    output wire [ 3:0] m_rs_cmd_block,
+    output wire [31:0] m_rs_cmd_step_a,
+    output wire [31:0] m_rs_cmd_step_b,
+    input  wire        rs_frame_ready,
+    output wire        rs_frame_start,
+    output wire        rs_frame_active_b,
+    output wire [18:0] rs_frame_tag_a,
+    output wire [18:0] rs_frame_tag_b,
+    output wire [10:0] rs_frame_schedule,
+
+    // spectrum units
+    output wire [LANES*BANKS-1:0] sp_clear_bank,
+    output wire                   sp_clear_code,
+    output wire                   sp_frame_start,
+    output wire [      LANES-1:0] sp_frame_active,
+    output wire [            3:0] sp_frame_block,
+    output wire [    LANES*4-1:0] sp_frame_rotation,
+    output wire [            4:0] sp_frame_prod_shift,
+    output wire [   LANES*19-1:0] sp_frame_tag,
+    output wire [           10:0] sp_frame_schedule,
+    input  wire [LANES*BANKS-1:0] sp_bank_written,
+    input  wire                   sp_code_written
 );
 
-  parameter BANKS = 4;
-  parameter LANES = 1;
-
   `include "sacq_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // job queue head
-  input wire s_job_valid;
-  output wire s_job_ready;
-  input wire [SEQ_W-1:0] s_job_seq;
-  input wire [PRN_W-1:0] s_job_prn;
-  input wire [CODE_SLOT_W-1:0] s_job_slot;
-  input wire [CENTER_W-1:0] s_job_center;
-  input wire [ROW_INDEX_W-1:0] s_job_rows;
-  input wire [M_W-1:0] s_job_m;
-  input wire [THRESHOLD_W-1:0] s_job_threshold;
-
-  // live configuration
-  input wire [NCO_W-1:0] cfg_if_step;
-  input wire [SCHEDULE_W-1:0] cfg_scale_code;
-  input wire [SCHEDULE_W-1:0] cfg_scale_signal;
-  input wire [SCHEDULE_W-1:0] cfg_scale_inverse;
-  input wire [SHIFT_W-1:0] cfg_prod_shift;
-  input wire [SHIFT_W-1:0] cfg_power_shift;
-  input wire [THRESHOLD_W-1:0] cfg_fine_threshold;
-
-  // capture
-  input wire [BANKS-1:0] cap_filled;
-  input wire cap_running;
-
-  // abort and handoff
-  input wire stop;
-  input wire aborting;
-  input wire handoff_take;
-  output wire [HANDOFF_LEVEL_W-1:0] handoff_level;
-  output wire idle;
-
-  // job allocation
-  output wire alloc_valid;
-  output wire alloc_entry;
-  output wire alloc_capture_error;
-  output wire alloc_parity;
-  output wire [SEQ_W-1:0] alloc_seq;
-  output wire [PRN_W-1:0] alloc_prn;
-  output wire [CODE_SLOT_W-1:0] alloc_slot;
-  output wire [CENTER_W-1:0] alloc_center;
-  output wire [ROW_INDEX_W-1:0] alloc_rows;
-  output wire [M_W-1:0] alloc_m;
-  output wire [THRESHOLD_W-1:0] alloc_threshold;
-  output wire [NCO_W-1:0] alloc_if_step;
-  output wire [NOISE_EXPONENT_W-1:0] alloc_noise_exponent;
-  output wire [THRESHOLD_W-1:0] alloc_fine_threshold;
-
-  // resampler
-  output wire m_rs_cmd_valid;
-  input wire m_rs_cmd_ready;
-  output wire m_rs_cmd_code;
-  output wire [CODE_SLOT_W-1:0] m_rs_cmd_slot;
-  output wire [BLOCK_INDEX_W-1:0] m_rs_cmd_block;
-  output wire [NCO_W-1:0] m_rs_cmd_step_a;
-  output wire [NCO_W-1:0] m_rs_cmd_step_b;
-  input wire rs_frame_ready;
-  output wire rs_frame_start;
-  output wire rs_frame_active_b;
-  output wire [TAG_W-1:0] rs_frame_tag_a;
-  output wire [TAG_W-1:0] rs_frame_tag_b;
-  output wire [SCHEDULE_W-1:0] rs_frame_schedule;
-
-  // spectrum units
-  output wire [LANES*BANKS-1:0] sp_clear_bank;
-  output wire sp_clear_code;
-  output wire sp_frame_start;
-  output wire [LANES-1:0] sp_frame_active;
-  output wire [BLOCK_INDEX_W-1:0] sp_frame_block;
-  output wire [LANES*BIN_ROTATION_W-1:0] sp_frame_rotation;
-  output wire [SHIFT_W-1:0] sp_frame_prod_shift;
-  output wire [LANES*TAG_W-1:0] sp_frame_tag;
-  output wire [SCHEDULE_W-1:0] sp_frame_schedule;
-  input wire [LANES*BANKS-1:0] sp_bank_written;
-  input wire sp_code_written;
 
   localparam integer ELAPSED_W = 12;
   localparam integer PENDING_W = 6;

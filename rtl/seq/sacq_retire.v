@@ -1,62 +1,71 @@
 module sacq_retire (
-    clk,
-    rst_n,
-    abort_req,
-    unit_busy,
-    frame_idle,
-    s_job_valid,
-    stop,
-    aborting,
-    flush,
-    abort_done,
-    busy,
-    alloc_valid,
-    alloc_entry,
-    alloc_capture_error,
-    alloc_seq,
-    alloc_prn,
-    alloc_slot,
-    alloc_m,
-    alloc_if_step,
-    alloc_noise_exponent,
-    alloc_fine_threshold,
-    alloc_candidates,
-    coarse_done,
-    coarse_entry,
-    result_passed,
-    result_listed,
-    result_start,
-    result_doppler,
-    result_peak,
-    result_sum,
-    result_sat,
-    handoff_take,
-    m_fine_valid,
-    m_fine_ready,
-    m_fine_slot,
-    m_fine_m,
-    m_fine_start,
-    m_fine_doppler,
-    m_fine_if_step,
-    s_fine_valid,
-    s_fine_ready,
-    s_fine_peak,
-    s_fine_tap,
-    s_fine_row,
-    m_rec_valid,
-    m_rec_ready,
-    m_rec_word0,
-    m_rec_word1,
-    m_rec_word2,
-    m_rec_word3,
-    capture_error,
-    clip_event
+    input wire clk,
+    input wire rst_n,
+
+    // abort
+    input  wire abort_req,
+    input  wire unit_busy,
+    input  wire frame_idle,
+    input  wire s_job_valid,
+    output wire stop,
+    output wire aborting,
+    output wire flush,
+    output wire abort_done,
+    output wire busy,
+
+    // job allocation
+    input wire        alloc_valid,
+    input wire        alloc_entry,
+    input wire        alloc_capture_error,
+    input wire [ 7:0] alloc_seq,
+    input wire [ 7:0] alloc_prn,
+    input wire [ 5:0] alloc_slot,
+    input wire [ 4:0] alloc_m,
+    input wire [31:0] alloc_if_step,
+    input wire [ 7:0] alloc_noise_exponent,
+    input wire [15:0] alloc_fine_threshold,
+    input wire [ 2:0] alloc_candidates,
+
+    // coarse results and candidate lists
+    input  wire         coarse_done,
+    input  wire         coarse_entry,
+    input  wire [  1:0] result_passed,
+    input  wire [  5:0] result_listed,
+    input  wire [111:0] result_start,
+    input  wire [127:0] result_doppler,
+    input  wire [ 55:0] result_peak,
+    input  wire [ 77:0] result_sum,
+    input  wire [  1:0] result_sat,
+    output wire         handoff_take,
+
+    // fine bank
+    output wire        m_fine_valid,
+    input  wire        m_fine_ready,
+    output wire [ 5:0] m_fine_slot,
+    output wire [ 4:0] m_fine_m,
+    output wire [13:0] m_fine_start,
+    output wire [15:0] m_fine_doppler,
+    output wire [31:0] m_fine_if_step,
+    input  wire        s_fine_valid,
+    output wire        s_fine_ready,
+    input  wire [39:0] s_fine_peak,
+    input  wire [ 5:0] s_fine_tap,
+    input  wire [ 1:0] s_fine_row,
+
+    // records
+    output wire        m_rec_valid,
+    input  wire        m_rec_ready,
+    output wire [31:0] m_rec_word0,
+    output wire [31:0] m_rec_word1,
+    output wire [31:0] m_rec_word2,
+    output wire [31:0] m_rec_word3,
+    output wire        capture_error,
+    output wire        clip_event
 );
 
   `include "sacq_defs.vh"
 
   localparam integer ENTRIES = 2;
-  localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
   localparam integer LIST_START_W = FINE_CANDIDATES * CODE_PHASE_SAMPLE_W;
   localparam integer LIST_DOPPLER_W = FINE_CANDIDATES * DOPPLER_W;
   localparam integer NOISE_A_W = FINE_SUM_W;
@@ -99,69 +108,6 @@ module sacq_retire (
   localparam [OUTCOME_W-1:0] OUTCOME_COARSE = 2'd1;
   localparam [OUTCOME_W-1:0] OUTCOME_ABORT = 2'd2;
   localparam [OUTCOME_W-1:0] OUTCOME_CAPTURE_ERROR = 2'd3;
-
-  input wire clk;
-  input wire rst_n;
-
-  // abort
-  input wire abort_req;
-  input wire unit_busy;
-  input wire frame_idle;
-  input wire s_job_valid;
-  output wire stop;
-  output wire aborting;
-  output wire flush;
-  output wire abort_done;
-  output wire busy;
-
-  // job allocation
-  input wire alloc_valid;
-  input wire alloc_entry;
-  input wire alloc_capture_error;
-  input wire [SEQ_W-1:0] alloc_seq;
-  input wire [PRN_W-1:0] alloc_prn;
-  input wire [CODE_SLOT_W-1:0] alloc_slot;
-  input wire [M_W-1:0] alloc_m;
-  input wire [NCO_W-1:0] alloc_if_step;
-  input wire [NOISE_EXPONENT_W-1:0] alloc_noise_exponent;
-  input wire [THRESHOLD_W-1:0] alloc_fine_threshold;
-  input wire [CANDIDATE_W-1:0] alloc_candidates;
-
-  // coarse results and candidate lists
-  input wire coarse_done;
-  input wire coarse_entry;
-  input wire [ENTRIES-1:0] result_passed;
-  input wire [ENTRIES*CANDIDATE_W-1:0] result_listed;
-  input wire [LIST_SLOTS*CODE_PHASE_SAMPLE_W-1:0] result_start;
-  input wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
-  input wire [ENTRIES*ROW_W-1:0] result_peak;
-  input wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
-  input wire [ENTRIES-1:0] result_sat;
-  output wire handoff_take;
-
-  // fine bank
-  output wire m_fine_valid;
-  input wire m_fine_ready;
-  output wire [CODE_SLOT_W-1:0] m_fine_slot;
-  output wire [M_W-1:0] m_fine_m;
-  output wire [CODE_PHASE_SAMPLE_W-1:0] m_fine_start;
-  output wire [DOPPLER_W-1:0] m_fine_doppler;
-  output wire [NCO_W-1:0] m_fine_if_step;
-  input wire s_fine_valid;
-  output wire s_fine_ready;
-  input wire [FINE_SUM_W-1:0] s_fine_peak;
-  input wire [FINE_TAP_W-1:0] s_fine_tap;
-  input wire [FINE_ROW_W-1:0] s_fine_row;
-
-  // records
-  output wire m_rec_valid;
-  input wire m_rec_ready;
-  output wire [RECORD_WORD_W-1:0] m_rec_word0;
-  output wire [RECORD_WORD_W-1:0] m_rec_word1;
-  output wire [RECORD_WORD_W-1:0] m_rec_word2;
-  output wire [RECORD_WORD_W-1:0] m_rec_word3;
-  output wire capture_error;
-  output wire clip_event;
 
   // abort control
   reg aborting_reg;

@@ -1,40 +1,48 @@
-module sacq_row_collect (
-    clk,
-    rst_n,
-    stop,
-    alloc_valid,
-    alloc_entry,
-    alloc_capture_error,
-    alloc_parity,
-    alloc_center,
-    alloc_rows,
-    alloc_threshold,
-    det_row_valid,
-    det_row_index,
-    det_row_job,
-    det_row_peak,
-    det_row_lag,
-    det_row_sum,
-    det_row_sat,
-    fft_out_last,
-    fft_out_sat,
-    fft_out_tag,
-    sp_out_last,
-    sp_out_sat,
-    sp_out_tag,
-    sat_event,
-    coarse_done,
-    coarse_entry,
-    result_passed,
-    result_listed,
-    result_start,
-    result_doppler,
-    result_peak,
-    result_sum,
-    result_sat
-);
+module sacq_row_collect #(
+    parameter LANES = 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire stop,
 
-  parameter LANES = 1;
+    // job allocation
+    input wire        alloc_valid,
+    input wire        alloc_entry,
+    input wire        alloc_capture_error,
+    input wire        alloc_parity,
+    input wire [ 7:0] alloc_center,
+    input wire [ 4:0] alloc_rows,
+    input wire [15:0] alloc_threshold,
+
+    // row results
+    input wire [   LANES-1:0] det_row_valid,
+    input wire [ LANES*5-1:0] det_row_index,
+    input wire [   LANES-1:0] det_row_job,
+    input wire [LANES*28-1:0] det_row_peak,
+    input wire [LANES*11-1:0] det_row_lag,
+    input wire [LANES*39-1:0] det_row_sum,
+    input wire [   LANES-1:0] det_row_sat,
+
+    // saturation reports
+    input  wire [   LANES-1:0] fft_out_last,
+    input  wire [   LANES-1:0] fft_out_sat,
+    input  wire [LANES*19-1:0] fft_out_tag,
+    input  wire [   LANES-1:0] sp_out_last,
+    input  wire [   LANES-1:0] sp_out_sat,
+    input  wire [LANES*19-1:0] sp_out_tag,
+    output wire [         4:0] sat_event,
+
+    // coarse results and candidate lists per handoff entry, rank 0 first
+    output wire         coarse_done,
+    output wire         coarse_entry,
+    output wire [  1:0] result_passed,
+    output wire [  5:0] result_listed,
+    output wire [111:0] result_start,
+    output wire [127:0] result_doppler,
+    output wire [ 55:0] result_peak,
+    output wire [ 77:0] result_sum,
+    output wire [  1:0] result_sat
+);
 
   `include "sacq_defs.vh"
 
@@ -75,48 +83,6 @@ module sacq_row_collect (
   localparam [STATE_W-1:0] STATE_SCREEN_COMPARE = 4'd10;
   localparam [STATE_W-1:0] STATE_PASS = 4'd11;
   localparam [STATE_W-1:0] STATE_FINISH = 4'd12;
-
-  input wire clk;
-  input wire rst_n;
-  input wire stop;
-
-  // job allocation
-  input wire alloc_valid;
-  input wire alloc_entry;
-  input wire alloc_capture_error;
-  input wire alloc_parity;
-  input wire [CENTER_W-1:0] alloc_center;
-  input wire [ROW_INDEX_W-1:0] alloc_rows;
-  input wire [THRESHOLD_W-1:0] alloc_threshold;
-
-  // row results
-  input wire [LANES-1:0] det_row_valid;
-  input wire [LANES*ROW_INDEX_W-1:0] det_row_index;
-  input wire [LANES-1:0] det_row_job;
-  input wire [LANES*ROW_W-1:0] det_row_peak;
-  input wire [LANES*FFT_LOG2-1:0] det_row_lag;
-  input wire [LANES*ROW_SUM_W-1:0] det_row_sum;
-  input wire [LANES-1:0] det_row_sat;
-
-  // saturation reports
-  input wire [LANES-1:0] fft_out_last;
-  input wire [LANES-1:0] fft_out_sat;
-  input wire [LANES*TAG_W-1:0] fft_out_tag;
-  input wire [LANES-1:0] sp_out_last;
-  input wire [LANES-1:0] sp_out_sat;
-  input wire [LANES*TAG_W-1:0] sp_out_tag;
-  output wire [SAT_EVENTS-1:0] sat_event;
-
-  // coarse results and candidate lists per handoff entry, rank 0 first
-  output wire coarse_done;
-  output wire coarse_entry;
-  output wire [ENTRIES-1:0] result_passed;
-  output wire [ENTRIES*CANDIDATE_W-1:0] result_listed;
-  output wire [LIST_SLOTS*CODE_PHASE_SAMPLE_W-1:0] result_start;
-  output wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
-  output wire [ENTRIES*ROW_W-1:0] result_peak;
-  output wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
-  output wire [ENTRIES-1:0] result_sat;
 
   integer lane;
   integer entry;

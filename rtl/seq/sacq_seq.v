@@ -1,214 +1,123 @@
-module sacq_seq (
-    clk,
-    rst_n,
-    s_job_valid,
-    s_job_ready,
-    s_job_seq,
-    s_job_prn,
-    s_job_slot,
-    s_job_center,
-    s_job_rows,
-    s_job_m,
-    s_job_threshold,
-    cfg_if_step,
-    cfg_scale_code,
-    cfg_scale_signal,
-    cfg_scale_inverse,
-    cfg_prod_shift,
-    cfg_power_shift,
-    cfg_fine_threshold,
-    cfg_candidates,
-    cap_filled,
-    cap_running,
-    abort_req,
-    m_rec_valid,
-    m_rec_ready,
-    m_rec_word0,
-    m_rec_word1,
-    m_rec_word2,
-    m_rec_word3,
-    busy,
-    aborting,
-    abort_done,
-    sat_event,
-    capture_error,
-    m_rs_cmd_valid,
-    m_rs_cmd_ready,
-    m_rs_cmd_code,
-    m_rs_cmd_slot,
-    m_rs_cmd_block,
-    m_rs_cmd_step_a,
-    m_rs_cmd_step_b,
-    rs_frame_ready,
-    rs_frame_start,
-    rs_frame_active_b,
-    rs_frame_tag_a,
-    rs_frame_tag_b,
-    rs_frame_schedule,
-    sp_clear_bank,
-    sp_clear_code,
-    sp_frame_start,
-    sp_frame_active,
-    sp_frame_block,
-    sp_frame_rotation,
-    sp_frame_prod_shift,
-    sp_frame_tag,
-    sp_frame_schedule,
-    sp_bank_written,
-    sp_code_written,
-    sp_out_last,
-    sp_out_sat,
-    sp_out_tag,
-    fft_out_last,
-    fft_out_sat,
-    fft_out_tag,
-    det_row_valid,
-    det_row_index,
-    det_row_job,
-    det_row_peak,
-    det_row_lag,
-    det_row_second,
-    det_row_second_lag,
-    det_row_sum,
-    det_row_sat,
-    m_fine_valid,
-    m_fine_ready,
-    m_fine_slot,
-    m_fine_m,
-    m_fine_start,
-    m_fine_doppler,
-    m_fine_if_step,
-    s_fine_valid,
-    s_fine_ready,
-    s_fine_peak,
-    s_fine_tap,
-    s_fine_row,
-    flush,
-    rs_busy,
-    fft_busy,
-    sp_busy,
-    det_busy,
-    fine_busy
-);
+module sacq_seq #(
+    parameter BANKS = 4,
+    parameter LANES = 1
+) (
+    input wire clk,
+    input wire rst_n,
 
-  parameter BANKS = 4;
-  parameter LANES = 1;
+    // job queue and configuration
+    input  wire             s_job_valid,
+    output wire             s_job_ready,
+    input  wire [      7:0] s_job_seq,
+    input  wire [      7:0] s_job_prn,
+    input  wire [      5:0] s_job_slot,
+    input  wire [      7:0] s_job_center,
+    input  wire [      4:0] s_job_rows,
+    input  wire [      4:0] s_job_m,
+    input  wire [     15:0] s_job_threshold,
+    input  wire [     31:0] cfg_if_step,
+    input  wire [     10:0] cfg_scale_code,
+    input  wire [     10:0] cfg_scale_signal,
+    input  wire [     10:0] cfg_scale_inverse,
+    input  wire [      4:0] cfg_prod_shift,
+    input  wire [      4:0] cfg_power_shift,
+    input  wire [     15:0] cfg_fine_threshold,
+    input  wire [      2:0] cfg_candidates,
+    input  wire [BANKS-1:0] cap_filled,
+    input  wire             cap_running,
+    input  wire             abort_req,
+
+    // records and status
+    output wire        m_rec_valid,
+    input  wire        m_rec_ready,
+    output wire [31:0] m_rec_word0,
+    output wire [31:0] m_rec_word1,
+    output wire [31:0] m_rec_word2,
+    output wire [31:0] m_rec_word3,
+    output wire        busy,
+    output wire        aborting,
+    output wire        abort_done,
+    output wire [ 5:0] sat_event,
+    output wire        capture_error,
+
+    // resampler
+    output wire        m_rs_cmd_valid,
+    input  wire        m_rs_cmd_ready,
+    output wire        m_rs_cmd_code,
+    output wire [ 5:0] m_rs_cmd_slot,
+    output wire [ 3:0] m_rs_cmd_block,
+    output wire [31:0] m_rs_cmd_step_a,
+    output wire [31:0] m_rs_cmd_step_b,
+    input  wire        rs_frame_ready,
+    output wire        rs_frame_start,
+    output wire        rs_frame_active_b,
+    output wire [18:0] rs_frame_tag_a,
+    output wire [18:0] rs_frame_tag_b,
+    output wire [10:0] rs_frame_schedule,
+
+    // spectrum units
+    output wire [LANES*BANKS-1:0] sp_clear_bank,
+    output wire                   sp_clear_code,
+    output wire                   sp_frame_start,
+    output wire [      LANES-1:0] sp_frame_active,
+    output wire [            3:0] sp_frame_block,
+    output wire [    LANES*4-1:0] sp_frame_rotation,
+    output wire [            4:0] sp_frame_prod_shift,
+    output wire [   LANES*19-1:0] sp_frame_tag,
+    output wire [           10:0] sp_frame_schedule,
+    input  wire [LANES*BANKS-1:0] sp_bank_written,
+    input  wire                   sp_code_written,
+    input  wire [      LANES-1:0] sp_out_last,
+    input  wire [      LANES-1:0] sp_out_sat,
+    input  wire [   LANES*19-1:0] sp_out_tag,
+
+    // transforms
+    input wire [   LANES-1:0] fft_out_last,
+    input wire [   LANES-1:0] fft_out_sat,
+    input wire [LANES*19-1:0] fft_out_tag,
+
+    // detectors
+    input wire [   LANES-1:0] det_row_valid,
+    input wire [ LANES*5-1:0] det_row_index,
+    input wire [   LANES-1:0] det_row_job,
+    input wire [LANES*28-1:0] det_row_peak,
+    input wire [LANES*11-1:0] det_row_lag,
+    // a row's second peak is never a candidate
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [LANES*28-1:0] det_row_second,
+    input wire [LANES*11-1:0] det_row_second_lag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [LANES*39-1:0] det_row_sum,
+    input wire [   LANES-1:0] det_row_sat,
+
+    // fine bank
+    output wire        m_fine_valid,
+    input  wire        m_fine_ready,
+    output wire [ 5:0] m_fine_slot,
+    output wire [ 4:0] m_fine_m,
+    output wire [13:0] m_fine_start,
+    output wire [15:0] m_fine_doppler,
+    output wire [31:0] m_fine_if_step,
+    input  wire        s_fine_valid,
+    output wire        s_fine_ready,
+    input  wire [39:0] s_fine_peak,
+    input  wire [ 5:0] s_fine_tap,
+    input  wire [ 1:0] s_fine_row,
+
+    // flush and unit activity
+    output wire             flush,
+    input  wire             rs_busy,
+    input  wire [LANES-1:0] fft_busy,
+    input  wire [LANES-1:0] sp_busy,
+    input  wire [LANES-1:0] det_busy,
+    input  wire             fine_busy
+);
 
   `include "sacq_defs.vh"
 
   localparam integer ENTRIES = 2;
   localparam integer LIST_SLOTS = ENTRIES * FINE_CANDIDATES;
   localparam integer SAT_EVENTS = 6;
-
-  input wire clk;
-  input wire rst_n;
-
-  // job queue and configuration
-  input wire s_job_valid;
-  output wire s_job_ready;
-  input wire [SEQ_W-1:0] s_job_seq;
-  input wire [PRN_W-1:0] s_job_prn;
-  input wire [CODE_SLOT_W-1:0] s_job_slot;
-  input wire [CENTER_W-1:0] s_job_center;
-  input wire [ROW_INDEX_W-1:0] s_job_rows;
-  input wire [M_W-1:0] s_job_m;
-  input wire [THRESHOLD_W-1:0] s_job_threshold;
-  input wire [NCO_W-1:0] cfg_if_step;
-  input wire [SCHEDULE_W-1:0] cfg_scale_code;
-  input wire [SCHEDULE_W-1:0] cfg_scale_signal;
-  input wire [SCHEDULE_W-1:0] cfg_scale_inverse;
-  input wire [SHIFT_W-1:0] cfg_prod_shift;
-  input wire [SHIFT_W-1:0] cfg_power_shift;
-  input wire [THRESHOLD_W-1:0] cfg_fine_threshold;
-  input wire [CANDIDATE_W-1:0] cfg_candidates;
-  input wire [BANKS-1:0] cap_filled;
-  input wire cap_running;
-  input wire abort_req;
-
-  // records and status
-  output wire m_rec_valid;
-  input wire m_rec_ready;
-  output wire [RECORD_WORD_W-1:0] m_rec_word0;
-  output wire [RECORD_WORD_W-1:0] m_rec_word1;
-  output wire [RECORD_WORD_W-1:0] m_rec_word2;
-  output wire [RECORD_WORD_W-1:0] m_rec_word3;
-  output wire busy;
-  output wire aborting;
-  output wire abort_done;
-  output wire [SAT_EVENTS-1:0] sat_event;
-  output wire capture_error;
-
-  // resampler
-  output wire m_rs_cmd_valid;
-  input wire m_rs_cmd_ready;
-  output wire m_rs_cmd_code;
-  output wire [CODE_SLOT_W-1:0] m_rs_cmd_slot;
-  output wire [BLOCK_INDEX_W-1:0] m_rs_cmd_block;
-  output wire [NCO_W-1:0] m_rs_cmd_step_a;
-  output wire [NCO_W-1:0] m_rs_cmd_step_b;
-  input wire rs_frame_ready;
-  output wire rs_frame_start;
-  output wire rs_frame_active_b;
-  output wire [TAG_W-1:0] rs_frame_tag_a;
-  output wire [TAG_W-1:0] rs_frame_tag_b;
-  output wire [SCHEDULE_W-1:0] rs_frame_schedule;
-
-  // spectrum units
-  output wire [LANES*BANKS-1:0] sp_clear_bank;
-  output wire sp_clear_code;
-  output wire sp_frame_start;
-  output wire [LANES-1:0] sp_frame_active;
-  output wire [BLOCK_INDEX_W-1:0] sp_frame_block;
-  output wire [LANES*BIN_ROTATION_W-1:0] sp_frame_rotation;
-  output wire [SHIFT_W-1:0] sp_frame_prod_shift;
-  output wire [LANES*TAG_W-1:0] sp_frame_tag;
-  output wire [SCHEDULE_W-1:0] sp_frame_schedule;
-  input wire [LANES*BANKS-1:0] sp_bank_written;
-  input wire sp_code_written;
-  input wire [LANES-1:0] sp_out_last;
-  input wire [LANES-1:0] sp_out_sat;
-  input wire [LANES*TAG_W-1:0] sp_out_tag;
-
-  // transforms
-  input wire [LANES-1:0] fft_out_last;
-  input wire [LANES-1:0] fft_out_sat;
-  input wire [LANES*TAG_W-1:0] fft_out_tag;
-
-  // detectors
-  input wire [LANES-1:0] det_row_valid;
-  input wire [LANES*ROW_INDEX_W-1:0] det_row_index;
-  input wire [LANES-1:0] det_row_job;
-  input wire [LANES*ROW_W-1:0] det_row_peak;
-  input wire [LANES*FFT_LOG2-1:0] det_row_lag;
-  // a row's second peak is never a candidate
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LANES*ROW_W-1:0] det_row_second;
-  input wire [LANES*FFT_LOG2-1:0] det_row_second_lag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [LANES*ROW_SUM_W-1:0] det_row_sum;
-  input wire [LANES-1:0] det_row_sat;
-
-  // fine bank
-  output wire m_fine_valid;
-  input wire m_fine_ready;
-  output wire [CODE_SLOT_W-1:0] m_fine_slot;
-  output wire [M_W-1:0] m_fine_m;
-  output wire [CODE_PHASE_SAMPLE_W-1:0] m_fine_start;
-  output wire [DOPPLER_W-1:0] m_fine_doppler;
-  output wire [NCO_W-1:0] m_fine_if_step;
-  input wire s_fine_valid;
-  output wire s_fine_ready;
-  input wire [FINE_SUM_W-1:0] s_fine_peak;
-  input wire [FINE_TAP_W-1:0] s_fine_tap;
-  input wire [FINE_ROW_W-1:0] s_fine_row;
-
-  // flush and unit activity
-  output wire flush;
-  input wire rs_busy;
-  input wire [LANES-1:0] fft_busy;
-  input wire [LANES-1:0] sp_busy;
-  input wire [LANES-1:0] det_busy;
-  input wire fine_busy;
 
   // unit activity, registered once
   reg unit_busy_reg;
