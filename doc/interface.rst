@@ -312,8 +312,8 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - WO
      -
      - Any write removes the head record
-   * - 0x070 to 0x07C
-     - ``RESULT_WORD0`` to ``RESULT_WORD3``
+   * - 0x070 to 0x080
+     - ``RESULT_WORD0`` to ``RESULT_WORD4``
      - RO
      -
      - The head record (see Result records)
@@ -335,7 +335,7 @@ Every access has at least one wait state. A register access completes with ``PRE
 - a write of 0 or of more than ``BANKS`` to ``CAPTURE_LEN`` (ignored),
 - a write of 0 or of more than 4 to ``CANDIDATES`` (ignored),
 - a refused job push (see Job queue),
-- a read of ``RESULT_WORD0`` to ``RESULT_WORD3`` or a write of ``RESULT_POP`` with the result FIFO empty (reads return 0, ``ERROR_FLAGS.POP_EMPTY`` is set).
+- a read of ``RESULT_WORD0`` to ``RESULT_WORD4`` or a write of ``RESULT_POP`` with the result FIFO empty (reads return 0, ``ERROR_FLAGS.POP_EMPTY`` is set).
 
 Writes to read-only registers are ignored without an error. Writing 1 to a W1C bit clears it, and a bit that is set by hardware in the same cycle stays set.
 
@@ -468,7 +468,7 @@ The job is a hit when ``fine peak x 256 >= FINE_THRESHOLD x NOISE``, and otherwi
 Result records
 --------------
 
-Every job retires exactly one record, in job order, into the 32-entry result FIFO. A record has four words.
+Every job retires exactly one record, in job order, into the 32-entry result FIFO. A record has five words.
 
 .. list-table::
    :header-rows: 1
@@ -509,6 +509,12 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
    * - 3
      - [31:0]
      - ``NOISE``
+   * - 4
+     - [10:0]
+     - ``SECOND_LAG``, the lag of the best row's ``SECOND``
+   * - 4
+     - [31:11]
+     - ``SECOND_HIGH``, the best row's ``SECOND`` shifted right by 7 (bits [27:7] of the 28-bit cell)
 
 .. list-table::
    :header-rows: 1
@@ -520,6 +526,7 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - ``CODE_PHASE``, ``DOPPLER``
      - ``PEAK``
      - ``NOISE``
+     - ``SECOND_HIGH``, ``SECOND_LAG``
    * - Fine test passed
      - 0
      - 0
@@ -527,6 +534,7 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - fine cell
      - fine peak
      - ``NOISE``
+     - best row ``SECOND``
    * - Fine test failed
      - 1
      - 0
@@ -534,6 +542,7 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - fine cell
      - fine peak
      - ``NOISE``
+     - best row ``SECOND``
    * - Coarse screen failed
      - 1
      - 1
@@ -541,9 +550,11 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - coarse cell
      - best row ``PEAK``
      - best row ``SUM >> 11``
+     - best row ``SECOND``
    * - Aborted
      - 2
      - 1
+     - 0
      - 0
      - 0
      - 0
@@ -555,8 +566,11 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - 0
      - 0
      - 0
+     - 0
 
-``PEAK`` and ``NOISE`` are limited to 2^32 - 1, which sets ``SAT`` and ``SAT_FLAGS`` [5]. A record is committed when the result FIFO accepts it, and ``IRQ_STATUS.RESULT`` is set then. Software reads the head record in ``RESULT_WORD0`` to ``RESULT_WORD3`` and removes it by writing ``RESULT_POP``.
+Word 4 lets software judge the best row's peak against its strongest other code phase, such as a second signal on the same code or a multipath replica. ``SECOND_HIGH`` is in the units of the best row's ``PEAK`` divided by 128, and the second peak's code phase follows from ``SECOND_LAG`` as the coarse cell's does.
+
+``PEAK`` and ``NOISE`` are limited to 2^32 - 1, which sets ``SAT`` and ``SAT_FLAGS`` [5]. A record is committed when the result FIFO accepts it, and ``IRQ_STATUS.RESULT`` is set then. Software reads the head record in ``RESULT_WORD0`` to ``RESULT_WORD4`` and removes it by writing ``RESULT_POP``.
 
 When ``PORT_ENABLE`` is 1, every hit committed to the FIFO is also copied to the result port, which holds it until ``m_res_ready``. A record is copied only when the port is empty, so retirement waits for the port as well as for FIFO space while the port is enabled. Clearing ``PORT_ENABLE`` stops new copies, and a hit already offered stays offered until it is taken or the core is reset. Nothing is dropped: a full FIFO or a stalled port holds back retirement, then the fine step, then the coarse step.
 

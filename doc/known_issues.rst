@@ -9,7 +9,6 @@ name marks that test as an expected failure of ``make test``.
 - ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
 - The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
 - Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 20.0 ps, while the small build meets it by 71.8 ps. The worst path is a 32-bit phase accumulator of the resampler's carrier oscillator, one addition in its stage, which synthesis builds as a ripple-carry chain because it judges the clock loose and trades the spare time of other paths for area. The same RTL met it by 28.1 ps before the last changes elsewhere in the block, and the layout estimate of the same run meets the clock by 2 ps. The fine code oscillator's chip crossings, the earlier worst path, are now registered a step ahead. After two rounds of path fixes this miss is left as it is.
-- The detector finds each row's ``SECOND`` and its lag as the specification asks, and the testbench's detector monitor checks them against the model, but no record, register or port carries them, and no decision uses them, so synthesis removes that logic. Carrying the best row's ``SECOND`` in the record would need a fifth record word and a wider result port, which is left to the integrator's choice.
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
 - The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.

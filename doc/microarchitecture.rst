@@ -324,7 +324,7 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - out/in
      - 1
      - Record to retire
-   * - ``m_rec_word0`` to ``m_rec_word3``
+   * - ``m_rec_word0`` to ``m_rec_word4``
      - out
      - 32
      - Record words as in the interface specification
@@ -341,7 +341,7 @@ Registers and sequencer (``sacq_regs``, ``sacq_seq``)
      - 1
      - Pulse, a capture-error record retired
 
-The row collector keeps, for each handoff entry, the candidate list: up to four row peaks in rank order, each with its lag, row index, peak and row ``SUM``. Every reported row offers its peak, which enters below the last listed cell and moves up one place for every listed cell it ranks above, one comparison at a time through the collector's two serial multipliers, while each cell it passes moves down one place. A cell moved below the fourth place is dropped. Rows wait in a two-entry queue, because both lanes of the large build report a round's rows in the same cycle, and each row is absorbed in under 100 cycles, well within the 2,048 cycles or more in which a round brings at most two rows. The list's first entry is the best row's peak, which gives the screen and the noise figure. The fine control issues one fine command per candidate in rank order, up to the job's ``CANDIDATES``, keeps the best result (a later candidate replaces it only with a strictly larger peak), and retires the record from that candidate's ``s0`` and ``dc`` with its rank. A flush between two candidates ends the fine step like a flush at any other time.
+The row collector keeps, for each handoff entry, the candidate list: up to four row peaks in rank order, each with its lag, row index, peak and row ``SUM``. Every reported row offers its peak, which enters below the last listed cell and moves up one place for every listed cell it ranks above, one comparison at a time through the collector's two serial multipliers, while each cell it passes moves down one place. A cell moved below the fourth place is dropped. Rows wait in a two-entry queue, because both lanes of the large build report a round's rows in the same cycle, and each row is absorbed in under 100 cycles, well within the 2,048 cycles or more in which a round brings at most two rows. The list's first entry is the best row's peak, which gives the screen and the noise figure. Beside the list each entry keeps one second peak, the high 21 bits of ``SECOND`` and its lag, written whenever a row enters the first place, because only that row can end as the best row. The retirement stage puts it in word 4 of every hit, miss and coarse-miss record. The fine control issues one fine command per candidate in rank order, up to the job's ``CANDIDATES``, keeps the best result (a later candidate replaces it only with a strictly larger peak), and retires the record from that candidate's ``s0`` and ``dc`` with its rank. A flush between two candidates ends the fine step like a flush at any other time.
 
 During an abort the sequencer pops every queued job and retires an aborted record for it after those of the jobs in flight. ``sacq_regs`` copies a record with ``KIND`` hit to the result port when ``PORT_ENABLE`` is set, and asserts ``m_rec_ready`` only when the FIFO has space and, with the port enabled, the port register is empty. The APB side of the code RAM is a request port (``valid``, ``ready``, ``write``, ``slot``, ``word``, ``wdata``) with a read response (``rvalid``, ``rdata``).
 

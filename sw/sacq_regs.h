@@ -29,6 +29,7 @@
 #define SACQ_RESULT_LEVEL 0x060u
 #define SACQ_RESULT_POP 0x064u
 #define SACQ_RESULT_WORD(n) (0x070u + 4u * (uint32_t)(n))
+#define SACQ_RESULT_WORDS 5u
 #define SACQ_CODE_RAM 0x2000u
 #define SACQ_CODE_WORD(slot, word) (SACQ_CODE_RAM + 128u * (uint32_t)(slot) + 4u * (uint32_t)(word))
 
@@ -130,5 +131,8 @@
 #define SACQ_REC_SEQ(w0) (((w0) >> 24) & 0xFFu)
 #define SACQ_REC_CODE_PHASE(w1) ((w1) & 0x3FFFu)
 #define SACQ_REC_DOPPLER(w1) ((int16_t)((w1) >> 16))
+#define SACQ_REC_SECOND_LAG(w4) ((w4) & 0x7FFu)
+#define SACQ_REC_SECOND_HIGH(w4) (((w4) >> 11) & 0x1FFFFFu)
+#define SACQ_REC_SECOND_SHIFT 7u
 
 #endif

@@ -388,7 +388,8 @@ int row_set(int d) { return d & 1; }
 int row_rotation(int d) { return (d & 1) ? (d - 1) / 2 : d / 2; }
 
 Record make_record(const Job& job, int kind, bool sat, bool coarse, int code_phase, int doppler,
-                   uint64_t peak, uint64_t noise, bool& figure_clipped, int rank) {
+                   uint64_t peak, uint64_t noise, bool& figure_clipped, int rank, uint32_t second,
+                   int second_lag) {
   figure_clipped = peak > kFigureMax || noise > kFigureMax;
   Record record;
   record.word[0] = (job.prn & 0xff) | ((job.slot & 0x3f) << 8) | (static_cast<uint32_t>(kind & 3) << 14) |
@@ -397,6 +398,7 @@ Record make_record(const Job& job, int kind, bool sat, bool coarse, int code_pha
   record.word[1] = (static_cast<uint32_t>(code_phase) & 0x3fff) | ((static_cast<uint32_t>(doppler) & 0xffff) << 16);
   record.word[2] = static_cast<uint32_t>(std::min<uint64_t>(peak, kFigureMax));
   record.word[3] = static_cast<uint32_t>(std::min<uint64_t>(noise, kFigureMax));
+  record.word[4] = (static_cast<uint32_t>(second_lag) & 0x7ff) | ((second >> kSecondDrop) << 11);
   return record;
 }
 
@@ -556,7 +558,7 @@ Record run_job(const Snapshot& snapshot, const CodeRam& code, const Config& conf
 
   if (!t.screen_passed) {
     t.record = make_record(job, kKindMiss, t.sat_flags != 0, true, t.coarse_code_phase, t.coarse_doppler,
-                           row.peak, row.sum >> 11, clipped);
+                           row.peak, row.sum >> 11, clipped, 0, row.second, row.second_lag);
   } else {
     t.candidates = rank_candidates(t.rows, config.rule);
     const size_t limit = std::clamp<uint32_t>(config.candidates, 1, kMaxCandidates);
@@ -573,7 +575,7 @@ Record run_job(const Snapshot& snapshot, const CodeRam& code, const Config& conf
     t.noise = noise_figure(row.sum, config);
     t.hit = fine_hit(t.fine.peak, t.noise, config.fine_threshold);
     t.record = make_record(job, t.hit ? kKindHit : kKindMiss, t.sat_flags != 0, false, t.fine.code_phase,
-                           t.fine.fine_doppler, t.fine.peak, t.noise, clipped, t.rank);
+                           t.fine.fine_doppler, t.fine.peak, t.noise, clipped, t.rank, row.second, row.second_lag);
   }
   if (clipped) t.sat_flags |= 1u << kSatFigure;
   return t.record;

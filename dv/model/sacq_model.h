@@ -29,6 +29,8 @@ constexpr uint64_t kFineSumMax = (1ULL << 40) - 1;
 constexpr uint64_t kNoiseMax = (1ULL << 40) - 1;
 constexpr uint64_t kFigureMax = 0xffffffffULL;
 constexpr int kMaxCandidates = 4;
+constexpr int kRecordWords = 5;
+constexpr int kSecondDrop = 7;
 
 enum CandidateRule { kRulePeaks = 0, kRulePeaksAndSeconds = 1 };
 
@@ -150,7 +152,7 @@ struct FrameOutput {
 };
 
 struct Record {
-  uint32_t word[4] = {0, 0, 0, 0};
+  uint32_t word[kRecordWords] = {0, 0, 0, 0, 0};
 
   int kind() const { return (word[0] >> 14) & 3; }
   bool sat() const { return (word[0] >> 16) & 1; }
@@ -160,6 +162,8 @@ struct Record {
   int doppler() const { return static_cast<int16_t>(word[1] >> 16); }
   uint32_t peak() const { return word[2]; }
   uint32_t noise() const { return word[3]; }
+  int second_lag() const { return word[4] & 0x7ff; }
+  uint32_t second_high() const { return word[4] >> 11; }
 };
 
 struct JobOptions {
@@ -225,7 +229,8 @@ int row_set(int d);
 int row_rotation(int d);
 
 Record make_record(const Job& job, int kind, bool sat, bool coarse, int code_phase, int doppler,
-                   uint64_t peak, uint64_t noise, bool& figure_clipped, int rank = 0);
+                   uint64_t peak, uint64_t noise, bool& figure_clipped, int rank = 0, uint32_t second = 0,
+                   int second_lag = 0);
 Record abort_record(const Job& job);
 Record run_job(const Snapshot& snapshot, const CodeRam& code, const Config& config, const Job& job,
                const JobOptions& options, JobTrace* trace);

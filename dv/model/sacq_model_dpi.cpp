@@ -113,7 +113,7 @@ unsigned sacq_model_abort_word0(int seq, int prn, int slot) {
 }
 
 unsigned sacq_model_record_word(int index) {
-  return trace_valid && index >= 0 && index < 4 ? trace.record.word[index] : 0;
+  return trace_valid && index >= 0 && index < kRecordWords ? trace.record.word[index] : 0;
 }
 
 unsigned sacq_model_sat_flags() { return trace_valid ? trace.sat_flags : 0; }

@@ -161,7 +161,8 @@ int run_job_command(int argc, char** argv) {
                 trace.rank, trace.fine.start, trace.fine.code_rate, trace.fine.peak, trace.fine.row, trace.fine.tap,
                 trace.fine.code_phase, trace.fine.fine_doppler, trace.noise, trace.hit ? 1 : 0);
   std::printf("sat_flags 0x%02x\n", trace.sat_flags);
-  std::printf("record %08x %08x %08x %08x\n", record.word[0], record.word[1], record.word[2], record.word[3]);
+  std::printf("record %08x %08x %08x %08x %08x\n", record.word[0], record.word[1], record.word[2], record.word[3],
+              record.word[4]);
 
   if (!cells_path.empty()) {
     std::FILE* out = std::fopen(cells_path.c_str(), "w");

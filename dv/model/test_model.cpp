@@ -615,7 +615,7 @@ Record single_candidate_record(const Snapshot& snapshot, const CodeRam& code, co
   const uint64_t noise = noise_figure(row.sum, config);
   bool clipped;
   return make_record(job, fine_hit(fine.peak, noise, config.fine_threshold) ? kKindHit : kKindMiss, trace.sat_flags != 0,
-                     false, fine.code_phase, fine.fine_doppler, fine.peak, noise, clipped);
+                     false, fine.code_phase, fine.fine_doppler, fine.peak, noise, clipped, 0, row.second, row.second_lag);
 }
 
 sacq::SignalTruth trial_snapshot(int prn, uint64_t seed, double cn0, Snapshot& snapshot) {
@@ -652,7 +652,7 @@ void test_candidates() {
     JobTrace trace;
     const Record record = run_job(snapshot, code, config, job, JobOptions{}, &trace);
     const Record old = single_candidate_record(snapshot, code, config, job, trace);
-    for (int w = 0; w < 4; ++w) differences += record.word[w] != old.word[w];
+    for (int w = 0; w < kRecordWords; ++w) differences += record.word[w] != old.word[w];
     ++jobs;
     check(trace.candidates.size() == 1 && record.rank() == 0, "one candidate verified, rank %.0f", record.rank());
 
@@ -767,6 +767,8 @@ void test_records() {
   check(record.kind() == kKindMiss && record.coarse() && !trace.fine.ran, "screened job is a coarse miss");
   check(record.peak() == best.peak && record.noise() == (best.sum >> 11), "coarse miss carries peak and sum");
   check(record.word[0] == (30u | (4u << 8) | (1u << 14) | (1u << 17) | (200u << 24)), "coarse miss word 0");
+  check(record.word[4] == ((best.second >> 7) << 11 | static_cast<uint32_t>(best.second_lag)),
+        "coarse miss carries the best row's second peak");
   check(record.doppler() == 1 + 2 * best.d && record.code_phase() == (1023 * best.lag + 64) / 128,
         "coarse miss cell");
 
@@ -776,6 +778,9 @@ void test_records() {
   check(circular_samples(record.code_phase(), 777) <= 1 && std::abs(record.doppler() * 250 - 600) <= 250,
         "hit cell near truth");
   check(record.peak() == trace.fine.peak && record.noise() == trace.noise, "hit figures");
+  check(record.second_lag() == trace.rows[trace.best_row].second_lag &&
+            record.second_high() == trace.rows[trace.best_row].second >> 7 && record.second_high() != 0,
+        "hit carries the best row's second peak");
 
   Config strict;
   strict.fine_threshold = 0xffff;
@@ -786,7 +791,7 @@ void test_records() {
   short_snapshot.filled_banks = 2;
   record = run_job(short_snapshot, code, Config{}, job, JobOptions{}, &trace);
   check(record.kind() == kKindCaptureError && record.coarse() && record.word[1] == 0 && record.word[2] == 0 &&
-            record.word[3] == 0,
+            record.word[3] == 0 && record.word[4] == 0,
         "capture error record");
   short_snapshot.capture_ended = false;
   bool waits = false;
@@ -797,7 +802,8 @@ void test_records() {
   }
   check(waits, "a job on banks still being captured is not run");
   record = abort_record(job);
-  check(record.word[0] == (30u | (4u << 8) | (2u << 14) | (1u << 17) | (200u << 24)) && record.word[1] == 0,
+  check(record.word[0] == (30u | (4u << 8) | (2u << 14) | (1u << 17) | (200u << 24)) && record.word[1] == 0 &&
+            record.word[4] == 0,
         "abort record");
 }
 
@@ -817,7 +823,7 @@ void test_lanes() {
   const Record ra = run_job(snapshot, code, Config{}, job, one, &a);
   const Record rb = run_job(snapshot, code, Config{}, job, two, &b);
   bool same = true;
-  for (int w = 0; w < 4; ++w) same &= ra.word[w] == rb.word[w];
+  for (int w = 0; w < kRecordWords; ++w) same &= ra.word[w] == rb.word[w];
   same &= a.candidates.size() == b.candidates.size();
   for (size_t i = 0; same && i < a.candidates.size(); ++i)
     same &= a.candidates[i].d == b.candidates[i].d && a.candidates[i].lag == b.candidates[i].lag;
@@ -912,7 +918,7 @@ void test_dpi() {
   JobTrace trace;
   const Record record = run_job(snapshot, code, Config{}, job, JobOptions{}, &trace);
   bool same = kind == record.kind();
-  for (int w = 0; w < 4; ++w) same &= sacq_model_record_word(w) == record.word[w];
+  for (int w = 0; w < kRecordWords; ++w) same &= sacq_model_record_word(w) == record.word[w];
   check(same, "record through the C interface");
   check(sacq_model_frame_count() == 1 + 2 * 3 + 21 * 3 && sacq_model_row_count() == 21, "frames and rows kept");
   bool rows = true;

@@ -104,7 +104,8 @@ int main(int argc, char **argv) {
   EXPECT(SACQ_JOB_PUSH, 0x05C);
   EXPECT(SACQ_RESULT_LEVEL, 0x060);
   EXPECT(SACQ_RESULT_POP, 0x064);
-  for (int word = 0; word < 4; word++)
+  EXPECT(SACQ_RESULT_WORDS, 5);
+  for (int word = 0; word < 5; word++)
     expect("SACQ_RESULT_WORD", SACQ_RESULT_WORD(word), 0x070u + 4u * word, " of word " + std::to_string(word));
   EXPECT(SACQ_CODE_RAM, 0x2000);
   for (int slot = 0; slot < 64; slot++)
@@ -216,6 +217,9 @@ int main(int argc, char **argv) {
   EXPECT_FIELD(SACQ_REC_RANK, 18, 2);
   EXPECT_FIELD(SACQ_REC_SEQ, 24, 8);
   EXPECT_FIELD(SACQ_REC_CODE_PHASE, 0, 14);
+  EXPECT_FIELD(SACQ_REC_SECOND_LAG, 0, 11);
+  EXPECT_FIELD(SACQ_REC_SECOND_HIGH, 11, 21);
+  EXPECT(SACQ_REC_SECOND_SHIFT, 7);
   for (int doppler = -32768; doppler <= 32767; doppler += 7) {
     uint32_t word = (static_cast<uint32_t>(doppler) << 16) | (random_word() & 0xFFFFu);
     expect("SACQ_REC_DOPPLER", static_cast<uint64_t>(static_cast<int64_t>(SACQ_REC_DOPPLER(word))),

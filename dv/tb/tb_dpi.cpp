@@ -47,7 +47,8 @@ enum StepKind {
   kStepReady,
   kStepStarted,
   kStepRank,
-  kStepCandidates
+  kStepCandidates,
+  kStepSecond
 };
 
 struct Step {
@@ -263,8 +264,8 @@ bool parse_line(const std::string& line, std::string& error) {
     step.kind = kStepDrain;
   } else if (head == "started") {
     step.kind = kStepStarted;
-  } else if (head == "rank" || head == "candidates") {
-    step.kind = head == "rank" ? kStepRank : kStepCandidates;
+  } else if (head == "rank" || head == "candidates" || head == "second") {
+    step.kind = head == "rank" ? kStepRank : head == "candidates" ? kStepCandidates : kStepSecond;
     std::string text;
     long long count;
     if (!(words >> text) || !parse_int(text, count)) {
@@ -727,6 +728,12 @@ int tb_job_record(int id, unsigned* word0, unsigned* word1, unsigned* word2, uns
   *word2 = job->trace.record.word[2];
   *word3 = job->trace.record.word[3];
   return 0;
+}
+
+unsigned tb_job_record_word4(int id) {
+  TbJob* job = find_job(id);
+  if (!job || !compute(*job)) return 0xffffffffu;
+  return job->trace.record.word[4];
 }
 
 // job identity of word 0 alone, for records that do not need the model

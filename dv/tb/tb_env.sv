@@ -540,20 +540,21 @@ package tb_env_pkg;
     int records_aborted = 0;
 
     task read_record(output int unsigned w0, output int unsigned w1, output int unsigned w2,
-                     output int unsigned w3);
-      logic [31:0] data[4];
-      for (int i = 0; i < 4; i++) apb_read(REG_RESULT_WORD0 + 14'(4 * i), data[i]);
+                     output int unsigned w3, output int unsigned w4);
+      logic [31:0] data[RESULT_WORDS];
+      for (int i = 0; i < RESULT_WORDS; i++) apb_read(REG_RESULT_WORD0 + 14'(4 * i), data[i]);
       apb_write(REG_RESULT_POP, rnd());
       w0 = data[0];
       w1 = data[1];
       w2 = data[2];
       w3 = data[3];
+      w4 = data[4];
     endtask
 
     function void check_record(int unsigned w0, int unsigned w1, int unsigned w2, int unsigned w3,
-                               bit abort_allowed);
+                               int unsigned w4, bit abort_allowed);
       int job;
-      int unsigned e0, e1, e2, e3;
+      int unsigned e0, e1, e2, e3, e4;
       if (record_queue.size() == 0) begin
         fail($sformatf("unexpected record %08h %08h %08h %08h", w0, w1, w2, w3));
         return;
@@ -569,14 +570,15 @@ package tb_env_pkg;
         port_forget(job);
         check(
             w0[7:0] == e0[7:0] && w0[13:8] == e0[13:8] && w0[31:24] == e0[31:24] && w0[17] &&
-              w0[23:18] == 0 && w1 == 0 && w2 == 0 && w3 == 0,
+              w0[23:18] == 0 && w1 == 0 && w2 == 0 && w3 == 0 && w4 == 0,
             $sformatf(
-            "aborted record of job %0d: %08h %08h %08h %08h, job word 0 %08h",
+            "aborted record of job %0d: %08h %08h %08h %08h %08h, job word 0 %08h",
             job,
             w0,
             w1,
             w2,
             w3,
+            w4,
             e0
             ));
         return;
@@ -587,6 +589,7 @@ package tb_env_pkg;
         return;
       end
       void'(tb_job_record(job, e0, e1, e2, e3));
+      e4 = tb_job_record_word4(job);
       if (port_skipped.exists(job) && record_kind(e0) == int'(KIND_HIT))
         fail($sformatf(
              "the hit of job %0d (seq %0d) never reached the result port, a later hit did",
@@ -594,18 +597,20 @@ package tb_env_pkg;
              e0[31:24]
              ));
       if (record_kind(e0) != int'(KIND_HIT)) port_forget(job);
-      if ({w0, w1, w2, w3} != {e0, e1, e2, e3}) begin
+      if ({w0, w1, w2, w3, w4} != {e0, e1, e2, e3, e4}) begin
         fail($sformatf(
-             "record of job %0d: %08h %08h %08h %08h, model %08h %08h %08h %08h",
+             "record of job %0d: %08h %08h %08h %08h %08h, model %08h %08h %08h %08h %08h",
              job,
              w0,
              w1,
              w2,
              w3,
+             w4,
              e0,
              e1,
              e2,
-             e3
+             e3,
+             e4
              ));
         tb_job_describe(job);
       end
@@ -615,7 +620,7 @@ package tb_env_pkg;
 
     task drain_records(input int count, input longint limit, input bit abort_allowed = 1'b0);
       logic [31:0] level;
-      int unsigned w0, w1, w2, w3;
+      int unsigned w0, w1, w2, w3, w4;
       longint start;
       int taken;
       start = vif.cycle;
@@ -625,8 +630,8 @@ package tb_env_pkg;
         apb_read(REG_RESULT_LEVEL, level);
         check(level <= 32, $sformatf("RESULT_LEVEL %0d", level));
         if (level[5:0] != 0) begin
-          read_record(w0, w1, w2, w3);
-          check_record(w0, w1, w2, w3, abort_allowed);
+          read_record(w0, w1, w2, w3, w4);
+          check_record(w0, w1, w2, w3, w4, abort_allowed);
           taken++;
         end else begin
           if (vif.cycle - start > limit) begin

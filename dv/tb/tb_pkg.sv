@@ -171,6 +171,7 @@ package tb_pkg;
     output int unsigned word2,
     output int unsigned word3
   );
+  import "DPI-C" function int unsigned tb_job_record_word4(input int job);
   import "DPI-C" function int tb_job_sat_flags(input int job);
   import "DPI-C" function int tb_job_record_fields(
     input int job,
@@ -203,6 +204,7 @@ package tb_pkg;
   localparam int STEP_STARTED = 8;
   localparam int STEP_RANK = 9;
   localparam int STEP_CANDIDATES = 10;
+  localparam int STEP_SECOND = 11;
 
   // capture modes: the front end at 16.368 MHz, the front end at a fast rate, or the fast front end
   // followed by the snapshot written by backdoor

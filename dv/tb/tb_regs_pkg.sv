@@ -35,6 +35,8 @@ package tb_regs_pkg;
   localparam logic [13:0] REG_RESULT_WORD1 = 14'h074;
   localparam logic [13:0] REG_RESULT_WORD2 = 14'h078;
   localparam logic [13:0] REG_RESULT_WORD3 = 14'h07C;
+  localparam logic [13:0] REG_RESULT_WORD4 = 14'h080;
+  localparam int RESULT_WORDS = 5;
 
   // code RAM
   localparam logic [13:0] CODE_RAM_BASE = 14'h2000;
@@ -180,6 +182,11 @@ package tb_regs_pkg;
   localparam int REC_CODE_PHASE_W = 14;
   localparam int REC_DOPPLER_LSB = 16;
   localparam int REC_DOPPLER_W = 16;
+  localparam int REC_SECOND_LAG_LSB = 0;
+  localparam int REC_SECOND_LAG_W = 11;
+  localparam int REC_SECOND_LSB = 11;
+  localparam int REC_SECOND_W = 21;
+  localparam int REC_SECOND_SHIFT = 7;
 
   localparam logic [1:0] KIND_HIT = 2'd0;
   localparam logic [1:0] KIND_MISS = 2'd1;

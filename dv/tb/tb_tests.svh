@@ -99,14 +99,14 @@ task test_smoke();
       14'h04c,
       14'h068,
       14'h06c,
-      14'h080,
+      14'h084,
       14'h0fc,
       14'h100,
       14'h800,
       14'h1000,
       14'h1ffc
   };
-  for (int i = 0; i < 8; i++) unmapped.push_back(14'(rnd_range('h80 / 4, 'h1ffc / 4) * 4));
+  for (int i = 0; i < 8; i++) unmapped.push_back(14'(rnd_range('h84 / 4, 'h1ffc / 4) * 4));
   if (code_slots < 64) begin
     unmapped.push_back(CODE_RAM_BASE + 14'(code_slots * CODE_SLOT_BYTES));
     unmapped.push_back(14'h3ffc);
@@ -149,7 +149,7 @@ task test_smoke();
   apb_write(REG_ERROR_FLAGS, 32'h0000_0008);
 
   // result FIFO empty
-  for (int word = 0; word < 4; word++)
+  for (int word = 0; word < RESULT_WORDS; word++)
     apb_expect(REG_RESULT_WORD0 + 14'(4 * word), 0, 32'hffff_ffff, 1'b1);
   apb_write(REG_RESULT_POP, 0, 1'b1);
   apb_read(REG_ERROR_FLAGS, flags);
@@ -195,6 +195,7 @@ task run_step(input int index);
     STEP_READY: vif.ready_percent = arg[0];
     STEP_STARTED: wait_queue_empty();
     STEP_RANK: expect_rank(case_jobs[case_jobs.size()-1], arg[0], "case job");
+    STEP_SECOND: expect_second(case_jobs[case_jobs.size()-1], arg[0], "case job");
     STEP_CANDIDATES:
     check(tb_job_candidates(case_jobs[case_jobs.size()-1]) == arg[0], $sformatf(
           "the model verifies %0d candidates of case job %0d, the case needs %0d",

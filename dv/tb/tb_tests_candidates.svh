@@ -7,6 +7,21 @@ task expect_rank(input int job, input int rank, input string what);
         what, w0, job, w0[17], w0[19:18], rank));
 endtask
 
+// the model's second peak of the best row lies within one bin of a code delay in samples
+task expect_second(input int job, input int delay, input string what);
+  int unsigned w0, w1, w2, w3, w4;
+  int lag;
+  int distance;
+  void'(tb_job_record(job, w0, w1, w2, w3));
+  w4 = tb_job_record_word4(job);
+  lag = int'($floor(real'(delay) * 2048.0 / real'(SAMPLES_PER_MS) + 0.5)) % 2048;
+  distance = (int'(w4[REC_SECOND_LAG_LSB+:REC_SECOND_LAG_W]) - lag + 2048) % 2048;
+  if (distance > 1024) distance = 2048 - distance;
+  check(record_kind(w0) <= int'(KIND_MISS) && w4[REC_SECOND_LSB+:REC_SECOND_W] != 0 && distance <= 1,
+        $sformatf("%s: the model's record of job %0d has word 4 %08h (second peak lag %0d), the test needs lag %0d",
+                  what, job, w4, w4[REC_SECOND_LAG_LSB+:REC_SECOND_LAG_W], lag));
+endtask
+
 // reset value, every value, and refused writes; the range check looks at bits [2:0] only
 task check_candidates_register();
   int unsigned refused[7] = '{0, 5, 6, 7, 8, 32'hffff_fff8, 32'hffff_fffd};
@@ -159,7 +174,7 @@ task test_trial();
   int job;
   int m;
   int rows;
-  int unsigned w[4];
+  int unsigned w[5];
   int unsigned e[4];
   int unsigned t[4];
   logic [31:0] level;
@@ -194,8 +209,8 @@ task test_trial();
     clocks(500);
     apb_read(REG_RESULT_LEVEL, level);
   end while (level == 0 && vif.cycle < 3_000_000);
-  read_record(w[0], w[1], w[2], w[3]);
-  check_record(w[0], w[1], w[2], w[3], 1'b0);
+  read_record(w[0], w[1], w[2], w[3], w[4]);
+  check_record(w[0], w[1], w[2], w[3], w[4], 1'b0);
   expect_idle(500_000);
 
   // detection as the trial run counts it: a hit within 3 samples and 250 Hz of the truth

@@ -315,7 +315,7 @@ task test_result_full();
   expect_idle(200_000);
 
   // empty FIFO
-  for (int word = 0; word < 4; word++)
+  for (int word = 0; word < RESULT_WORDS; word++)
     apb_expect(REG_RESULT_WORD0 + 14'(4 * word), 0, 32'hffff_ffff, 1'b1);
   expect_flags(REG_ERROR_FLAGS, 32'h10, "read of an empty FIFO");
   apb_write(REG_ERROR_FLAGS, 32'h10);
@@ -579,7 +579,7 @@ task test_errors();
   logic [31:0] flags;
   logic [31:0] irq_status;
   longint count;
-  int unsigned w0, w1, w2, w3;
+  int unsigned w0, w1, w2, w3, w4;
   logic [13:0] misaligned[$];
   logic [13:0] unmapped[$];
   logic [13:0] addr;
@@ -644,15 +644,15 @@ task test_errors();
       REG_RESULT_LEVEL,
       REG_RESULT_POP,
       REG_RESULT_WORD0,
-      REG_RESULT_WORD3
+      REG_RESULT_WORD4
   };
   unmapped = '{
       14'h048,
       14'h04c,
       14'h068,
       14'h06c,
-      14'h080,
       14'h084,
+      14'h088,
       14'h0fc,
       14'h1000,
       14'h1ffc
@@ -704,8 +704,8 @@ task test_errors();
   apb_expect(REG_IRQ_STATUS, irq_status);
   apb_expect(REG_IRQ_ENABLE, 0);
   apb_expect(REG_ERROR_FLAGS, 0);
-  read_record(w0, w1, w2, w3);
-  check_record(w0, w1, w2, w3, 1'b0);
+  read_record(w0, w1, w2, w3, w4);
+  check_record(w0, w1, w2, w3, w4, 1'b0);
   apb_expect(REG_ERROR_FLAGS, 0);
 
   // SEQ after the ignored writes
@@ -796,9 +796,9 @@ task test_errors();
            vif.cycle - start);
   expect_idle_quiet(200_000);
   apb_expect(REG_RESULT_LEVEL, 1);
-  read_record(w0, w1, w2, w3);
-  $display("tb: record of the job whose code was overwritten: %08h %08h %08h %08h", w0, w1, w2,
-           w3);
+  read_record(w0, w1, w2, w3, w4);
+  $display("tb: record of the job whose code was overwritten: %08h %08h %08h %08h %08h", w0, w1,
+           w2, w3, w4);
   check(w0[31:24] == 8'(seq), $sformatf(
         "record %08h of the job whose code was overwritten, seq %0d expected", w0, seq));
   void'(record_queue.pop_front());

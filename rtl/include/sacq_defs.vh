@@ -93,7 +93,9 @@ localparam integer CODE_PHASE_SAMPLE_W = 14;
 localparam integer FIGURE_W = 32;
 localparam integer M_W = 5;
 localparam integer RECORD_WORD_W = 32;
-localparam integer RECORD_WORDS = 4;
+localparam integer RECORD_WORDS = 5;
+localparam integer SECOND_SHIFT = 7;
+localparam integer SECOND_W = ROW_W - SECOND_SHIFT;
 localparam integer FULL_RECORD_W = RECORD_WORDS * RECORD_WORD_W;
 
 // sequencer
@@ -152,6 +154,7 @@ localparam [13:0] REG_RESULT_WORD0 = 14'h070;
 localparam [13:0] REG_RESULT_WORD1 = 14'h074;
 localparam [13:0] REG_RESULT_WORD2 = 14'h078;
 localparam [13:0] REG_RESULT_WORD3 = 14'h07C;
+localparam [13:0] REG_RESULT_WORD4 = 14'h080;
 localparam [13:0] CODE_RAM_BASE = 14'h2000;
 localparam integer APB_ADDR_W = 14;
 /* verilator lint_on UNUSEDPARAM */

@@ -59,6 +59,7 @@ module sacq_regs #(
     input  wire [31:0] s_rec_word1,
     input  wire [31:0] s_rec_word2,
     input  wire [31:0] s_rec_word3,
+    input  wire [31:0] s_rec_word4,
     input  wire        seq_busy,
     input  wire        seq_aborting,
     input  wire        seq_abort_done,
@@ -201,7 +202,7 @@ module sacq_regs #(
   wire candidates_ok = (candidates_field != {CANDIDATE_W{1'b0}}) &&
       (candidates_field <= CANDIDATE_LIMIT);
   wire read_result = read_access && !code_space && (reg_addr >= REG_RESULT_WORD0)
-      && (reg_addr <= REG_RESULT_WORD3);
+      && (reg_addr <= REG_RESULT_WORD4);
 
   // abort
   wire abort_pin_rise = abort_pin && !abort_pin_reg;
@@ -291,6 +292,7 @@ module sacq_regs #(
       REG_RESULT_WORD1: read_data = result_head[63:32];
       REG_RESULT_WORD2: read_data = result_head[95:64];
       REG_RESULT_WORD3: read_data = result_head[127:96];
+      REG_RESULT_WORD4: read_data = result_head[159:128];
       default: read_known = 1'b0;
     endcase
     if (read_result && !result_valid) begin
@@ -566,7 +568,7 @@ module sacq_regs #(
       .flush  (1'b0),
       .s_valid(s_rec_valid && s_rec_ready),
       .s_ready(result_push_ready),
-      .s_data ({s_rec_word3, s_rec_word2, s_rec_word1, s_rec_word0}),
+      .s_data ({s_rec_word4, s_rec_word3, s_rec_word2, s_rec_word1, s_rec_word0}),
       .m_valid(result_valid),
       .m_ready(pop_accept),
       .m_data (result_head),

@@ -35,6 +35,8 @@ module sacq_retire (
     input  wire [127:0] result_doppler,
     input  wire [ 55:0] result_peak,
     input  wire [ 77:0] result_sum,
+    input  wire [ 41:0] result_second,
+    input  wire [ 21:0] result_second_lag,
     input  wire [  1:0] result_sat,
     output wire         handoff_take,
 
@@ -59,6 +61,7 @@ module sacq_retire (
     output wire [31:0] m_rec_word1,
     output wire [31:0] m_rec_word2,
     output wire [31:0] m_rec_word3,
+    output wire [31:0] m_rec_word4,
     output wire        capture_error,
     output wire        clip_event
 );
@@ -211,6 +214,8 @@ module sacq_retire (
   reg [DOPPLER_W-1:0] job_doppler_reg[0:FINE_CANDIDATES-1];
   reg [ROW_W-1:0] job_peak_reg;
   reg [ROW_SUM_W-1:0] job_sum_reg;
+  reg [SECOND_W-1:0] job_second_reg;
+  reg [FFT_LOG2-1:0] job_second_lag_reg;
 
   wire head_passed = result_passed[head_reg];
   wire head_capture_error = capture_error_reg[head_reg];
@@ -247,7 +252,9 @@ module sacq_retire (
         job_doppler_reg[candidate] <= head_doppler[candidate*DOPPLER_W+:DOPPLER_W];
       end
       job_peak_reg <= result_peak[head_reg*ROW_W+:ROW_W];
-      job_sum_reg  <= result_sum[head_reg*ROW_SUM_W+:ROW_SUM_W];
+      job_sum_reg <= result_sum[head_reg*ROW_SUM_W+:ROW_SUM_W];
+      job_second_reg <= result_second[head_reg*SECOND_W+:SECOND_W];
+      job_second_lag_reg <= result_second_lag[head_reg*FFT_LOG2+:FFT_LOG2];
     end
   end
 
@@ -489,6 +496,7 @@ module sacq_retire (
   reg [RECORD_WORD_W-1:0] form_word1_reg;
   reg [RECORD_WORD_W-1:0] form_word2_reg;
   reg [RECORD_WORD_W-1:0] form_word3_reg;
+  reg [RECORD_WORD_W-1:0] form_word4_reg;
   reg form_capture_error_reg;
   reg form_clip_reg;
 
@@ -499,6 +507,7 @@ module sacq_retire (
       form_word1_reg <= {RECORD_WORD_W{1'b0}};
       form_word2_reg <= {RECORD_WORD_W{1'b0}};
       form_word3_reg <= {RECORD_WORD_W{1'b0}};
+      form_word4_reg <= {RECORD_WORD_W{1'b0}};
       case (outcome_reg)
         OUTCOME_FINE: begin
           form_word0_reg <= record_head(
@@ -513,6 +522,7 @@ module sacq_retire (
           form_word1_reg <= {fine_doppler, {PHASE_PAD_W{1'b0}}, fine_phase};
           form_word2_reg <= peak_figure;
           form_word3_reg <= noise_figure;
+          form_word4_reg <= {job_second_reg, job_second_lag_reg};
           form_clip_reg <= peak_clip || noise_clip;
         end
         OUTCOME_COARSE: begin
@@ -522,6 +532,7 @@ module sacq_retire (
           form_word1_reg <= {fine_doppler, {PHASE_PAD_W{1'b0}}, fine_phase};
           form_word2_reg <= {{(FIGURE_W - ROW_W) {1'b0}}, job_peak_reg};
           form_word3_reg <= {{(FIGURE_W - ROW_SUM_W + SUM_SHIFT) {1'b0}}, coarse_noise};
+          form_word4_reg <= {job_second_reg, job_second_lag_reg};
         end
         OUTCOME_CAPTURE_ERROR: begin
           form_word0_reg <= record_head(
@@ -545,6 +556,7 @@ module sacq_retire (
   reg [RECORD_WORD_W-1:0] rec_word1_reg;
   reg [RECORD_WORD_W-1:0] rec_word2_reg;
   reg [RECORD_WORD_W-1:0] rec_word3_reg;
+  reg [RECORD_WORD_W-1:0] rec_word4_reg;
   reg rec_capture_error_reg;
   reg rec_clip_reg;
   reg capture_error_pulse_reg;
@@ -584,11 +596,13 @@ module sacq_retire (
         rec_word1_reg <= {RECORD_WORD_W{1'b0}};
         rec_word2_reg <= {RECORD_WORD_W{1'b0}};
         rec_word3_reg <= {RECORD_WORD_W{1'b0}};
+        rec_word4_reg <= {RECORD_WORD_W{1'b0}};
       end else begin
         rec_word0_reg <= form_word0_reg;
         rec_word1_reg <= form_word1_reg;
         rec_word2_reg <= form_word2_reg;
         rec_word3_reg <= form_word3_reg;
+        rec_word4_reg <= form_word4_reg;
       end
     end else if (rec_valid_reg && !m_rec_ready && stop) begin
       rec_word0_reg <= record_head(
@@ -603,6 +617,7 @@ module sacq_retire (
       rec_word1_reg <= {RECORD_WORD_W{1'b0}};
       rec_word2_reg <= {RECORD_WORD_W{1'b0}};
       rec_word3_reg <= {RECORD_WORD_W{1'b0}};
+      rec_word4_reg <= {RECORD_WORD_W{1'b0}};
     end
   end
 
@@ -630,6 +645,7 @@ module sacq_retire (
   assign m_rec_word1 = rec_word1_reg;
   assign m_rec_word2 = rec_word2_reg;
   assign m_rec_word3 = rec_word3_reg;
+  assign m_rec_word4 = rec_word4_reg;
   assign capture_error = capture_error_pulse_reg;
   assign clip_event = clip_pulse_reg;
 

@@ -20,6 +20,11 @@ module sacq_row_collect #(
     input wire [   LANES-1:0] det_row_job,
     input wire [LANES*28-1:0] det_row_peak,
     input wire [LANES*11-1:0] det_row_lag,
+    // the record keeps only the high bits of the second peak
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [LANES*28-1:0] det_row_second,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [LANES*11-1:0] det_row_second_lag,
     input wire [LANES*39-1:0] det_row_sum,
     input wire [   LANES-1:0] det_row_sat,
 
@@ -41,6 +46,8 @@ module sacq_row_collect #(
     output wire [127:0] result_doppler,
     output wire [ 55:0] result_peak,
     output wire [ 77:0] result_sum,
+    output wire [ 41:0] result_second,
+    output wire [ 21:0] result_second_lag,
     output wire [  1:0] result_sat
 );
 
@@ -169,6 +176,8 @@ module sacq_row_collect #(
   reg [ROW_W-1:0] queue_peak_reg[0:QUEUE_SLOTS-1];
   reg [FFT_LOG2-1:0] queue_lag_reg[0:QUEUE_SLOTS-1];
   reg [ROW_SUM_W-1:0] queue_sum_reg[0:QUEUE_SLOTS-1];
+  reg [SECOND_W-1:0] queue_second_reg[0:QUEUE_SLOTS-1];
+  reg [FFT_LOG2-1:0] queue_second_lag_reg[0:QUEUE_SLOTS-1];
   reg [QUEUE_SLOTS-1:0] queue_claim;
   reg [LANES-1:0] lane_slot;
 
@@ -206,9 +215,11 @@ module sacq_row_collect #(
       if (det_row_valid[lane]) begin
         queue_index_reg[lane_slot[lane]] <= det_row_index[lane*ROW_INDEX_W+:ROW_INDEX_W];
         queue_entry_reg[lane_slot[lane]] <= parity_entry_reg[det_row_job[lane]];
-        queue_peak_reg[lane_slot[lane]]  <= det_row_peak[lane*ROW_W+:ROW_W];
-        queue_lag_reg[lane_slot[lane]]   <= det_row_lag[lane*FFT_LOG2+:FFT_LOG2];
-        queue_sum_reg[lane_slot[lane]]   <= det_row_sum[lane*ROW_SUM_W+:ROW_SUM_W];
+        queue_peak_reg[lane_slot[lane]] <= det_row_peak[lane*ROW_W+:ROW_W];
+        queue_lag_reg[lane_slot[lane]] <= det_row_lag[lane*FFT_LOG2+:FFT_LOG2];
+        queue_sum_reg[lane_slot[lane]] <= det_row_sum[lane*ROW_SUM_W+:ROW_SUM_W];
+        queue_second_reg[lane_slot[lane]] <= det_row_second[lane*ROW_W+SECOND_SHIFT+:SECOND_W];
+        queue_second_lag_reg[lane_slot[lane]] <= det_row_second_lag[lane*FFT_LOG2+:FFT_LOG2];
       end
     end
   end
@@ -220,6 +231,8 @@ module sacq_row_collect #(
   reg [FFT_LOG2-1:0] candidate_lag_reg;
   reg [ROW_SUM_W-1:0] candidate_sum_reg;
   reg candidate_zero_reg;
+  reg [SECOND_W-1:0] candidate_second_reg;
+  reg [FFT_LOG2-1:0] candidate_second_lag_reg;
   reg [CODE_PHASE_SAMPLE_W-1:0] candidate_phase_reg;
   reg [CODE_PHASE_SAMPLE_W-1:0] candidate_start_reg;
   reg [DOPPLER_W-1:0] candidate_doppler_reg;
@@ -235,10 +248,12 @@ module sacq_row_collect #(
   always @(posedge clk) begin
     if (queue_take) begin
       candidate_index_reg <= queue_index_reg[take_slot];
-      candidate_peak_reg  <= queue_peak_reg[take_slot];
-      candidate_lag_reg   <= queue_lag_reg[take_slot];
-      candidate_sum_reg   <= queue_sum_reg[take_slot];
-      candidate_zero_reg  <= (queue_sum_reg[take_slot] == {ROW_SUM_W{1'b0}});
+      candidate_peak_reg <= queue_peak_reg[take_slot];
+      candidate_lag_reg <= queue_lag_reg[take_slot];
+      candidate_sum_reg <= queue_sum_reg[take_slot];
+      candidate_zero_reg <= (queue_sum_reg[take_slot] == {ROW_SUM_W{1'b0}});
+      candidate_second_reg <= queue_second_reg[take_slot];
+      candidate_second_lag_reg <= queue_second_lag_reg[take_slot];
     end
   end
 
@@ -504,6 +519,19 @@ module sacq_row_collect #(
     end
   end
 
+  // second peak of the best row, one per entry
+  // Only a row that reaches the first slot can be the best row, so the lower
+  // slots keep no second peak.
+  reg [SECOND_W-1:0] best_second_reg[0:ENTRIES-1];
+  reg [FFT_LOG2-1:0] best_second_lag_reg[0:ENTRIES-1];
+
+  always @(posedge clk) begin
+    if ((state_reg == STATE_INSERT) && (position_reg == {CANDIDATE_W{1'b0}})) begin
+      best_second_reg[candidate_entry_reg]     <= candidate_second_reg;
+      best_second_lag_reg[candidate_entry_reg] <= candidate_second_lag_reg;
+    end
+  end
+
   // results
   reg [ENTRIES-1:0] result_passed_reg;
   reg coarse_done_reg;
@@ -534,6 +562,8 @@ module sacq_row_collect #(
       assign result_listed[slot*CANDIDATE_W+:CANDIDATE_W] = listed_reg[slot];
       assign result_peak[slot*ROW_W+:ROW_W] = list_peak_reg[slot*FINE_CANDIDATES];
       assign result_sum[slot*ROW_SUM_W+:ROW_SUM_W] = list_sum_reg[slot*FINE_CANDIDATES];
+      assign result_second[slot*SECOND_W+:SECOND_W] = best_second_reg[slot];
+      assign result_second_lag[slot*FFT_LOG2+:FFT_LOG2] = best_second_lag_reg[slot];
     end
   endgenerate
 

@@ -34,6 +34,7 @@ module sacq_seq #(
     output wire [31:0] m_rec_word1,
     output wire [31:0] m_rec_word2,
     output wire [31:0] m_rec_word3,
+    output wire [31:0] m_rec_word4,
     output wire        busy,
     output wire        aborting,
     output wire        abort_done,
@@ -82,11 +83,8 @@ module sacq_seq #(
     input wire [   LANES-1:0] det_row_job,
     input wire [LANES*28-1:0] det_row_peak,
     input wire [LANES*11-1:0] det_row_lag,
-    // a row's second peak is never a candidate
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [LANES*28-1:0] det_row_second,
     input wire [LANES*11-1:0] det_row_second_lag,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [LANES*39-1:0] det_row_sum,
     input wire [   LANES-1:0] det_row_sat,
 
@@ -171,6 +169,8 @@ module sacq_seq #(
   wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
   wire [ENTRIES*ROW_W-1:0] result_peak;
   wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
+  wire [ENTRIES*SECOND_W-1:0] result_second;
+  wire [ENTRIES*FFT_LOG2-1:0] result_second_lag;
   wire [ENTRIES-1:0] result_sat;
   wire [SAT_EVENTS-2:0] frame_sat_event;
   wire clip_event;
@@ -263,6 +263,8 @@ module sacq_seq #(
       .det_row_job        (det_row_job),
       .det_row_peak       (det_row_peak),
       .det_row_lag        (det_row_lag),
+      .det_row_second     (det_row_second),
+      .det_row_second_lag (det_row_second_lag),
       .det_row_sum        (det_row_sum),
       .det_row_sat        (det_row_sat),
       .fft_out_last       (fft_out_last),
@@ -280,6 +282,8 @@ module sacq_seq #(
       .result_doppler     (result_doppler),
       .result_peak        (result_peak),
       .result_sum         (result_sum),
+      .result_second      (result_second),
+      .result_second_lag  (result_second_lag),
       .result_sat         (result_sat)
   );
 
@@ -314,6 +318,8 @@ module sacq_seq #(
       .result_doppler      (result_doppler),
       .result_peak         (result_peak),
       .result_sum          (result_sum),
+      .result_second       (result_second),
+      .result_second_lag   (result_second_lag),
       .result_sat          (result_sat),
       .handoff_take        (handoff_take),
       .m_fine_valid        (m_fine_valid),
@@ -334,6 +340,7 @@ module sacq_seq #(
       .m_rec_word1         (m_rec_word1),
       .m_rec_word2         (m_rec_word2),
       .m_rec_word3         (m_rec_word3),
+      .m_rec_word4         (m_rec_word4),
       .capture_error       (capture_error),
       .clip_event          (clip_event)
   );

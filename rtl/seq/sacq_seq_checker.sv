@@ -21,6 +21,7 @@ module sacq_seq_checker #(
     input wire [           31:0] m_rec_word1,
     input wire [           31:0] m_rec_word2,
     input wire [           31:0] m_rec_word3,
+    input wire [           31:0] m_rec_word4,
     input wire                   m_rs_cmd_valid,
     input wire                   m_rs_cmd_ready,
     input wire                   m_rs_cmd_code,
@@ -253,7 +254,7 @@ module sacq_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || stop)
       m_rec_valid && !m_rec_ready |=> m_rec_valid &&
       $stable(
-      {m_rec_word0, m_rec_word1, m_rec_word2, m_rec_word3}
+      {m_rec_word0, m_rec_word1, m_rec_word2, m_rec_word3, m_rec_word4}
   ))
   else $error("record dropped or changed while waiting");
 
@@ -570,6 +571,7 @@ bind sacq_seq sacq_seq_checker #(
     .m_rec_word1        (m_rec_word1),
     .m_rec_word2        (m_rec_word2),
     .m_rec_word3        (m_rec_word3),
+    .m_rec_word4        (m_rec_word4),
     .m_rs_cmd_valid     (m_rs_cmd_valid),
     .m_rs_cmd_ready     (m_rs_cmd_ready),
     .m_rs_cmd_code      (m_rs_cmd_code),

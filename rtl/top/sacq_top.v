@@ -171,6 +171,7 @@ module sacq_top #(
   wire [FIGURE_W-1:0] rec_word1;
   wire [FIGURE_W-1:0] rec_word2;
   wire [FIGURE_W-1:0] rec_word3;
+  wire [FIGURE_W-1:0] rec_word4;
   wire seq_busy;
   wire seq_aborting;
   wire seq_abort_done;
@@ -244,6 +245,7 @@ module sacq_top #(
       .s_rec_word1       (rec_word1),
       .s_rec_word2       (rec_word2),
       .s_rec_word3       (rec_word3),
+      .s_rec_word4       (rec_word4),
       .seq_busy          (seq_busy),
       .seq_aborting      (seq_aborting),
       .seq_abort_done    (seq_abort_done),
@@ -426,6 +428,7 @@ module sacq_top #(
       .m_rec_word1        (rec_word1),
       .m_rec_word2        (rec_word2),
       .m_rec_word3        (rec_word3),
+      .m_rec_word4        (rec_word4),
       .busy               (seq_busy),
       .aborting           (seq_aborting),
       .abort_done         (seq_abort_done),

@@ -25,7 +25,7 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
 - Resampling of each 16,368-sample millisecond to 2,048 complex samples by a 32-bit carrier NCO with 3-bit tables and an exact fractional accumulate-and-dump, eight samples a cycle.
 - A 2,048-point radix-2^2 single-path delay-feedback transform, forward and inverse, one sample per cycle with frames back to back, a per-stage scaling schedule for each frame type and sticky saturation flags.
 - Doppler rows by circular bin rotation (whole-kHz rows from one set of transforms, half-kHz rows from a second set mixed 500 Hz higher), conjugate multiply with scaling and saturation.
-- Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication.
+- Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication. The best row's second peak and its lag go into the fifth word of the record.
 - Fine search of up to four candidate cells per job (the best row peaks, set by `CANDIDATES`), each over 3 Doppler rows at 250 Hz by 35 code offsets at one-sample spacing, with the code rate scaled by (1 + f_d/f_RF). The bank takes four samples a cycle, so four candidates take the time one took at one sample a cycle. The best fine figure is tested against a noise figure converted from the coarse step, and the record reports the winning candidate's rank.
 - A 32-entry job queue, a 32-entry result FIFO, a valid/ready result port, an interrupt and an abort. The fine step of one job overlaps the coarse step of the next.
 - One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them. RAM inputs and the data inputs of every gated unit hold their value between transfers, checked by bound assertions.
@@ -69,6 +69,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 90.5% (181 of 200), reference model | `make detection` |
 | False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
 | Records of ten of those trials through the small build's RTL against the model | equal | equal (7 detected, the same 3 missed) | `make test TESTS='trial_000 ... trial_180'` |
+| Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
 | Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines (2,766 of 2,779), 99.4% of branches (1,440 of 1,449), all 22 cover points hit, no exclusions | `make coverage` |
