@@ -34,7 +34,7 @@ help:
 	@echo "make test        the tests of dv/tests.list (TESTS='name ...' for some)"
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
 	@echo "make pnr         each build placed and routed at both corners and proved against its RTL, in $(BUILD_DIR)/pnr"
-	@echo "make detection   200-trial detection and false-alarm runs on the reference model"
+	@echo "make detection   200-trial detection and false-alarm runs on the reference model, and the detection bound"
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
 	@echo "make throughput  cycles per PRN over a 32-job queue in both builds"
 	@echo "make power       clock enables when idle and during a job in both builds"
@@ -186,7 +186,8 @@ mutants:
 MODEL_TOOL := $(PYTHON) dv/py/sacq_tools.py sacq_model
 
 detection:
-	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm
+	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm \
+		model_detection_bound
 
 # cycle counts of the 32-job queue in both builds, too long for make test
 .PHONY: throughput power

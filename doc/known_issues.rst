@@ -5,7 +5,8 @@ The open issues of the design and its verification are listed below, one
 list item each. An item that names a test as ``test:`` followed by the test
 name marks that test as an expected failure of ``make test``.
 
-- ``test:model_detection``: at 40 dB-Hz with M = 4 the reference model detects 181 of 200 snapshots (90.5%) with four candidates and the default fine threshold 0x0628, against the 95% target (``make detection``). False alarms are 3 of 200 (1.5%). With one candidate it detected 178. Two changes were measured on development seeds (20,000 to 20,199 with signal, 30,000 to 30,199 without) that no target uses: one to four candidates from the row peaks alone or from the peaks and second peaks (177 to 181 of 200), and 3-bit carrier tables of 16 and 32 phases (164 to 175 of 200, because their uneven magnitudes raise the threshold). Choosing the fine Doppler from the three row sums at the winning tap (a parabola on the sums or on their square roots, or a least-squares fit of the 1 ms response) was also tried on the development seeds and changed no outcome. Of the 19 development misses with four candidates, 9 have the right code phase and a fine Doppler 251 to 525 Hz off (three of them have a data bit edge inside a millisecond of the snapshot), 8 are right cells just under the threshold, and 2 have the true cell ranked fifth or later. More candidates cannot reach the first two groups. The design's records equal the model's in the ten trials ``trial_000`` to ``trial_180`` (seven detected, the same three missed as by the model).
+- ``test:model_detection``: at 40 dB-Hz with M = 4 the reference model detects 181 of 200 snapshots (90.5%) with four candidates and the default fine threshold 0x0628, against the 95% target (``make detection``). False alarms are 3 of 200 (1.5%). With one candidate it detected 178. Two changes were measured on development seeds (20,000 to 20,199 with signal, 30,000 to 30,199 without) that no target uses: one to four candidates from the row peaks alone or from the peaks and second peaks (177 to 181 of 200), and 3-bit carrier tables of 16 and 32 phases (164 to 175 of 200, because their uneven magnitudes raise the threshold). Choosing the fine Doppler from the three row sums at the winning tap (a parabola on the sums or on their square roots, or a least-squares fit of the 1 ms response) was also tried on the development seeds and changed no outcome. Of the 19 development misses with four candidates, 9 have the right code phase and a fine Doppler 251 to 525 Hz off (three of them have a data bit edge inside a millisecond of the snapshot), 8 are right cells just under the threshold, and 2 have the true cell ranked fifth or later. More candidates cannot reach the first two groups, and the bound of ``model_detection_bound`` below shows that no candidate rule can reach the target. The design's records equal the model's in the ten trials ``trial_000`` to ``trial_180`` (seven detected, the same three missed as by the model).
+- ``test:model_detection_bound``: the fine step of this method at M = 4 cannot reach 95% detection at the threshold that holds false alarms to 2%, whatever cells the coarse step offers it. For every target trial one candidate was placed exactly on the true cell (the true code delay rounded to a sample and the true Doppler rounded to 250 Hz) and judged with the default threshold against the noise figure of the trial's own coarse step, as a detection within 3 samples and 250 Hz. The reference model's fine step then detects 183 of 200 (91.5%), and a double-precision NumPy correlation over the same 3 rows by 35 taps and M = 4, with an exact carrier and code rate in place of the 3-bit tables, detects 189 of 200 (94.5%) (``make detection``). The development seeds 20,000 to 20,199 give 182 and 189. The model misses six trials that the exact carrier detects, because of the 3-bit tables, and both miss the same 11. The window on the true cell holds every cell that counts as a detection, so another rule can win a trial that the bound misses only where that window also holds a larger noise cell outside the detection range that the other rule's windows leave out.
 - ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
 - The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
 - Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 20.0 ps, while the small build meets it by 71.8 ps. The worst path is a 32-bit phase accumulator of the resampler's carrier oscillator, one addition in its stage, which synthesis builds as a ripple-carry chain because it judges the clock loose and trades the spare time of other paths for area. The same RTL met it by 28.1 ps before the last changes elsewhere in the block, and the layout estimate of the same run meets the clock by 2 ps. The fine code oscillator's chip crossings, the earlier worst path, are now registered a step ahead. After two rounds of path fixes this miss is left as it is.

@@ -40,6 +40,8 @@ void usage() {
          "  --m M --rows R --threshold T --fine-threshold X --span HZ\n"
          "  --candidates K --rule peaks|seconds\n"
          "  --ranks              candidate rank of the true cell in every miss, and their counts\n"
+         "  --bound DIR          per trial, the fine step with one candidate on the true cell, and\n"
+         "                       the snapshot in DIR/trial_I.bin for an independent check\n"
          "  --min-rate PERCENT   fail below this share of detections\n"
          "  --max-rate PERCENT   fail above this share of hits (false alarms)\n";
 }
@@ -212,6 +214,8 @@ int run_trials(int argc, char** argv) {
   uint64_t base = 1000;
   double cn0 = 40.0, span = 5000.0, min_rate = -1.0, max_rate = -1.0, quantile = -1.0;
   bool noise_only = false, ranks = false;
+  std::string bound_folder;
+  int bound_detections = 0;
   const int rank_bins = 6;
   int rank_counts[2][rank_bins] = {};
   Config config;
@@ -238,6 +242,7 @@ int run_trials(int argc, char** argv) {
     else if (option == "--candidates") config.candidates = number(value());
     else if (option == "--rule") config.rule = rule_number(value());
     else if (option == "--ranks") ranks = true;
+    else if (option == "--bound") bound_folder = value();
     else throw std::runtime_error("unknown trials option " + option);
   }
 
@@ -286,6 +291,31 @@ int run_trials(int argc, char** argv) {
         ++rank_counts[rule][late ? rank_bins - 1 : true_ranks[rule]];
       }
     }
+    if (!bound_folder.empty()) {
+      // one candidate on the true cell, against the noise figure of this trial's coarse step
+      const int true_phase = ((static_cast<int>(std::lround(t.code_delay)) % kSamplesPerMs) + kSamplesPerMs) %
+                             kSamplesPerMs;
+      const int true_doppler = static_cast<int>(std::lround(t.doppler / 250.0));
+      FineResult bound;
+      fine_bank(snapshot, code, static_cast<int>(job.slot), job.m, fine_start(true_phase), true_doppler,
+                config.if_step, bound);
+      const uint64_t noise = noise_figure(trace.rows[trace.best_row].sum, config);
+      const bool bound_hit = fine_hit(bound.peak, noise, config.fine_threshold);
+      const bool bound_detected = bound_hit && circular_distance(bound.code_phase, t.code_delay) <= 3 &&
+                                  std::fabs(bound.fine_doppler * 250.0 - t.doppler) <= 250.0;
+      bound_detections += bound_detected;
+      const std::string path = bound_folder + "/trial_" + std::to_string(trial) + ".bin";
+      std::FILE* out = std::fopen(path.c_str(), "wb");
+      if (!out || std::fwrite(snapshot.samples.data(), 1, snapshot.samples.size(), out) != snapshot.samples.size())
+        throw std::runtime_error("cannot write " + path);
+      std::fclose(out);
+      std::printf("bound trial %d seed %" PRIu64 " prn %d delay %.4f doppler %.4f m %d if_step %u threshold %u"
+                  " start %d center %d noise %" PRIu64 " peak %" PRIu64 " code_phase %d fine_doppler %d hit %d"
+                  " detected %d\n",
+                  trial, base + trial, prn, t.code_delay, t.doppler, job.m, config.if_step, config.fine_threshold,
+                  bound.start, true_doppler, noise, bound.peak, bound.code_phase, bound.fine_doppler,
+                  bound_hit ? 1 : 0, bound_detected ? 1 : 0);
+    }
     const int code_error = circular_distance(record.code_phase(), t.code_delay);
     const double doppler_error = std::fabs(record.doppler() * 250.0 - t.doppler);
     const bool detected = hit && code_error <= 3 && doppler_error <= 250.0;
@@ -327,6 +357,9 @@ int run_trials(int argc, char** argv) {
     std::printf("detected %d of %d (%.1f%%) at %.1f dB-Hz, M = %d, fine threshold %.3f, %u candidates\n", detections,
                 count, rate, cn0, job.m, config.fine_threshold / 256.0, config.candidates);
     if (min_rate >= 0) ok = rate >= min_rate;
+    if (!bound_folder.empty())
+      std::printf("bound, one candidate on the true cell: %d of %d (%.1f%%)\n", bound_detections, count,
+                  100.0 * bound_detections / count);
   }
   std::printf("%d passed, %d failed\n", ok ? 1 : 0, ok ? 0 : 1);
   return ok ? 0 : 1;

@@ -46,7 +46,7 @@ make lint elab test coverage formal mutants
 | Target | What it does |
 | --- | --- |
 | `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
-| `make detection` | 200-trial detection and false-alarm runs on the reference model |
+| `make detection` | 200-trial detection and false-alarm runs on the reference model, and the detection bound with one fine candidate on the true cell |
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
@@ -68,6 +68,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Enable cycles over data-valid cycles (counted from each unit's data ports) of each gated unit during a job, M = 1, 4 and 16, both builds | at most 105% | at most 103.4% (capture core side, M = 1), the resampler 100.0% | `make power` |
 | Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 90.5% (181 of 200), reference model | `make detection` |
 | False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
+| Detection of the same 200 trials with one fine candidate on the true cell, reference model / NumPy correlation with an exact carrier | none (95% needed to reach the detection target) | 91.5% (183 of 200) / 94.5% (189 of 200) | `make detection` |
 | Records of ten of those trials through the small build's RTL against the model | equal | equal (7 detected, the same 3 missed) | `make test TESTS='trial_000 ... trial_180'` |
 | Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
