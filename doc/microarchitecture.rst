@@ -291,7 +291,7 @@ The bank accepts the next command once the previous command's last group has bee
 Registers and sequencer (``sacq_regs``, ``sacq_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sacq_regs`` holds the job queue (a ``sacq_fifo``) and the result FIFO, and ``sacq_seq`` pops jobs and pushes records.
+``sacq_regs`` holds the job queue (a ``sacq_fifo``) and the result FIFO, and ``sacq_seq`` pops jobs and pushes records. The result FIFO is two ``sacq_fifo`` instances pushed and popped together, one for words 0 to 3 and one for word 4, because 32 records of five words (5,120 bits) exceed the 4,096 bits that synthesis keeps in flops as one array. A bound checker requires both to agree on valid, ready and level.
 
 .. list-table::
    :header-rows: 1

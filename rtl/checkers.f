@@ -16,4 +16,5 @@ rtl/detector/sacq_detector_idle_checker.sv
 rtl/fine/sacq_fine_checker.sv
 rtl/fine/sacq_fine_idle_checker.sv
 rtl/seq/sacq_seq_checker.sv
+rtl/seq/sacq_regs_checker.sv
 rtl/seq/sacq_power_checker.sv

@@ -99,6 +99,7 @@ module sacq_regs #(
   localparam integer JOB_W = SEQ_W + PRN_W + CODE_SLOT_W + CENTER_W + ROW_INDEX_W + M_W + THRESHOLD_W;
   localparam integer JOB_LEVEL_W = $clog2(JOB_DEPTH + 1);
   localparam integer RESULT_LEVEL_W = $clog2(RESULT_DEPTH + 1);
+  localparam integer RESULT_LOW_W = (RECORD_WORDS - 1) * RECORD_WORD_W;
   localparam integer IRQ_W = 7;
   localparam integer SAT_FLAG_W = 6;
   localparam integer ERROR_FLAG_W = 6;
@@ -189,6 +190,14 @@ module sacq_regs #(
   wire result_push_ready;
   wire [FULL_RECORD_W-1:0] result_head;
   wire [RESULT_LEVEL_W-1:0] result_level;
+  wire result_low_valid;
+  wire result_low_ready;
+  wire result_high_valid;
+  wire result_high_ready;
+  // both parts move together, so one level serves
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RESULT_LEVEL_W-1:0] result_high_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // decoded writes
   wire write_ok = write_access && !code_space && strobe_ok;
@@ -559,21 +568,43 @@ module sacq_regs #(
   assign m_res_start_count = port_start_count_reg;
 
   // result FIFO
+  // Word 4 has a FIFO of its own, pushed and popped with the other four
+  // words, because a single memory of five words would exceed the largest
+  // array that synthesis keeps in flops.
   sacq_fifo #(
-      .WIDTH(FULL_RECORD_W),
+      .WIDTH(RESULT_LOW_W),
       .DEPTH(RESULT_DEPTH)
   ) result_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
       .s_valid(s_rec_valid && s_rec_ready),
-      .s_ready(result_push_ready),
-      .s_data ({s_rec_word4, s_rec_word3, s_rec_word2, s_rec_word1, s_rec_word0}),
-      .m_valid(result_valid),
+      .s_ready(result_low_ready),
+      .s_data ({s_rec_word3, s_rec_word2, s_rec_word1, s_rec_word0}),
+      .m_valid(result_low_valid),
       .m_ready(pop_accept),
-      .m_data (result_head),
+      .m_data (result_head[RESULT_LOW_W-1:0]),
       .level  (result_level)
   );
+
+  sacq_fifo #(
+      .WIDTH(RECORD_WORD_W),
+      .DEPTH(RESULT_DEPTH)
+  ) result_second_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (1'b0),
+      .s_valid(s_rec_valid && s_rec_ready),
+      .s_ready(result_high_ready),
+      .s_data (s_rec_word4),
+      .m_valid(result_high_valid),
+      .m_ready(pop_accept),
+      .m_data (result_head[FULL_RECORD_W-1:RESULT_LOW_W]),
+      .level  (result_high_level)
+  );
+
+  assign result_valid = result_low_valid && result_high_valid;
+  assign result_push_ready = result_low_ready && result_high_ready;
 
   // unit controls
   assign cap_start = start_accept;
