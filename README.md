@@ -73,11 +73,11 @@ Each figure names the make target that measured it. The targets are the customer
 | Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
-| Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines (2,766 of 2,779), 99.4% of branches (1,440 of 1,449), all 22 cover points hit, no exclusions | `make coverage` |
+| Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines (2,783 of 2,796), 99.4% of branches (1,443 of 1,452), all 22 cover points hit, no exclusions, without `random_large_s3`, which fails, so the step reports FAIL | `make coverage` |
 | Proofs of the FIFOs, the two arbiters and the job order | every task proved | 14 tasks pass: 9 property tasks (unbounded for the FIFOs and the arbiters' control, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 5 cover tasks that reach the checked cases | `make formal` |
-| Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +71.8 ps / -20.0 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +156 ps / +2 ps | `make synth` |
+| Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived. The 17 of `rtl/seq` and `rtl/detector` after the fifth record word: 15 killed, 1 proved equivalent, 1 waived, as before | `make mutants`, `make mutants MUTANT_UNITS='rtl/seq rtl/detector'` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +72.6 ps / -55.8 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +13.9 ps / +66.2 ps | `make synth` |
 | Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 200,400 cells, 57,381 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 311,033 cells, 190,691 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
 | Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +484.6 / +997.3 ps (small), +351.9 / +1,014.5 ps (large) | `make pnr` |
 | Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +47.6 / +10.8 ps (small), +47.5 / +8.2 ps (large) | `make pnr` |
@@ -85,7 +85,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
 | Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
 
 ## Repository
 
