@@ -1,40 +1,55 @@
-module sacq_row_collect (
-    clk,
-    rst_n,
-    stop,
-    alloc_valid,
-    alloc_entry,
-    alloc_capture_error,
-    alloc_parity,
-    alloc_center,
-    alloc_rows,
-    alloc_threshold,
-    det_row_valid,
-    det_row_index,
-    det_row_job,
-    det_row_peak,
-    det_row_lag,
-    det_row_sum,
-    det_row_sat,
-    fft_out_last,
-    fft_out_sat,
-    fft_out_tag,
-    sp_out_last,
-    sp_out_sat,
-    sp_out_tag,
-    sat_event,
-    coarse_done,
-    coarse_entry,
-    result_passed,
-    result_listed,
-    result_start,
-    result_doppler,
-    result_peak,
-    result_sum,
-    result_sat
-);
+module sacq_row_collect #(
+    parameter LANES = 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire stop,
 
-  parameter LANES = 1;
+    // job allocation
+    input wire        alloc_valid,
+    input wire        alloc_entry,
+    input wire        alloc_capture_error,
+    input wire        alloc_parity,
+    input wire [ 7:0] alloc_center,
+    input wire [ 4:0] alloc_rows,
+    input wire [15:0] alloc_threshold,
+
+    // row results
+    input wire [   LANES-1:0] det_row_valid,
+    input wire [ LANES*5-1:0] det_row_index,
+    input wire [   LANES-1:0] det_row_job,
+    input wire [LANES*28-1:0] det_row_peak,
+    input wire [LANES*11-1:0] det_row_lag,
+    // the record keeps only the high bits of the second peak
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [LANES*28-1:0] det_row_second,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [LANES*11-1:0] det_row_second_lag,
+    input wire [LANES*39-1:0] det_row_sum,
+    input wire [   LANES-1:0] det_row_sat,
+
+    // saturation reports
+    input  wire [   LANES-1:0] fft_out_last,
+    input  wire [   LANES-1:0] fft_out_sat,
+    input  wire [LANES*19-1:0] fft_out_tag,
+    input  wire [   LANES-1:0] sp_out_last,
+    input  wire [   LANES-1:0] sp_out_sat,
+    input  wire [LANES*19-1:0] sp_out_tag,
+    output wire [         4:0] sat_event,
+
+    // coarse results and candidate lists per handoff entry, rank 0 first
+    output wire         coarse_done,
+    output wire         coarse_entry,
+    output wire [  1:0] result_passed,
+    output wire [  5:0] result_listed,
+    output wire [111:0] result_start,
+    output wire [127:0] result_doppler,
+    output wire [ 55:0] result_peak,
+    output wire [ 77:0] result_sum,
+    output wire [ 41:0] result_second,
+    output wire [ 21:0] result_second_lag,
+    output wire [  1:0] result_sat
+);
 
   `include "sacq_defs.vh"
 
@@ -75,48 +90,6 @@ module sacq_row_collect (
   localparam [STATE_W-1:0] STATE_SCREEN_COMPARE = 4'd10;
   localparam [STATE_W-1:0] STATE_PASS = 4'd11;
   localparam [STATE_W-1:0] STATE_FINISH = 4'd12;
-
-  input wire clk;
-  input wire rst_n;
-  input wire stop;
-
-  // job allocation
-  input wire alloc_valid;
-  input wire alloc_entry;
-  input wire alloc_capture_error;
-  input wire alloc_parity;
-  input wire [CENTER_W-1:0] alloc_center;
-  input wire [ROW_INDEX_W-1:0] alloc_rows;
-  input wire [THRESHOLD_W-1:0] alloc_threshold;
-
-  // row results
-  input wire [LANES-1:0] det_row_valid;
-  input wire [LANES*ROW_INDEX_W-1:0] det_row_index;
-  input wire [LANES-1:0] det_row_job;
-  input wire [LANES*ROW_W-1:0] det_row_peak;
-  input wire [LANES*FFT_LOG2-1:0] det_row_lag;
-  input wire [LANES*ROW_SUM_W-1:0] det_row_sum;
-  input wire [LANES-1:0] det_row_sat;
-
-  // saturation reports
-  input wire [LANES-1:0] fft_out_last;
-  input wire [LANES-1:0] fft_out_sat;
-  input wire [LANES*TAG_W-1:0] fft_out_tag;
-  input wire [LANES-1:0] sp_out_last;
-  input wire [LANES-1:0] sp_out_sat;
-  input wire [LANES*TAG_W-1:0] sp_out_tag;
-  output wire [SAT_EVENTS-1:0] sat_event;
-
-  // coarse results and candidate lists per handoff entry, rank 0 first
-  output wire coarse_done;
-  output wire coarse_entry;
-  output wire [ENTRIES-1:0] result_passed;
-  output wire [ENTRIES*CANDIDATE_W-1:0] result_listed;
-  output wire [LIST_SLOTS*CODE_PHASE_SAMPLE_W-1:0] result_start;
-  output wire [LIST_SLOTS*DOPPLER_W-1:0] result_doppler;
-  output wire [ENTRIES*ROW_W-1:0] result_peak;
-  output wire [ENTRIES*ROW_SUM_W-1:0] result_sum;
-  output wire [ENTRIES-1:0] result_sat;
 
   integer lane;
   integer entry;
@@ -203,6 +176,8 @@ module sacq_row_collect (
   reg [ROW_W-1:0] queue_peak_reg[0:QUEUE_SLOTS-1];
   reg [FFT_LOG2-1:0] queue_lag_reg[0:QUEUE_SLOTS-1];
   reg [ROW_SUM_W-1:0] queue_sum_reg[0:QUEUE_SLOTS-1];
+  reg [SECOND_W-1:0] queue_second_reg[0:QUEUE_SLOTS-1];
+  reg [FFT_LOG2-1:0] queue_second_lag_reg[0:QUEUE_SLOTS-1];
   reg [QUEUE_SLOTS-1:0] queue_claim;
   reg [LANES-1:0] lane_slot;
 
@@ -240,9 +215,11 @@ module sacq_row_collect (
       if (det_row_valid[lane]) begin
         queue_index_reg[lane_slot[lane]] <= det_row_index[lane*ROW_INDEX_W+:ROW_INDEX_W];
         queue_entry_reg[lane_slot[lane]] <= parity_entry_reg[det_row_job[lane]];
-        queue_peak_reg[lane_slot[lane]]  <= det_row_peak[lane*ROW_W+:ROW_W];
-        queue_lag_reg[lane_slot[lane]]   <= det_row_lag[lane*FFT_LOG2+:FFT_LOG2];
-        queue_sum_reg[lane_slot[lane]]   <= det_row_sum[lane*ROW_SUM_W+:ROW_SUM_W];
+        queue_peak_reg[lane_slot[lane]] <= det_row_peak[lane*ROW_W+:ROW_W];
+        queue_lag_reg[lane_slot[lane]] <= det_row_lag[lane*FFT_LOG2+:FFT_LOG2];
+        queue_sum_reg[lane_slot[lane]] <= det_row_sum[lane*ROW_SUM_W+:ROW_SUM_W];
+        queue_second_reg[lane_slot[lane]] <= det_row_second[lane*ROW_W+SECOND_SHIFT+:SECOND_W];
+        queue_second_lag_reg[lane_slot[lane]] <= det_row_second_lag[lane*FFT_LOG2+:FFT_LOG2];
       end
     end
   end
@@ -254,6 +231,8 @@ module sacq_row_collect (
   reg [FFT_LOG2-1:0] candidate_lag_reg;
   reg [ROW_SUM_W-1:0] candidate_sum_reg;
   reg candidate_zero_reg;
+  reg [SECOND_W-1:0] candidate_second_reg;
+  reg [FFT_LOG2-1:0] candidate_second_lag_reg;
   reg [CODE_PHASE_SAMPLE_W-1:0] candidate_phase_reg;
   reg [CODE_PHASE_SAMPLE_W-1:0] candidate_start_reg;
   reg [DOPPLER_W-1:0] candidate_doppler_reg;
@@ -269,10 +248,12 @@ module sacq_row_collect (
   always @(posedge clk) begin
     if (queue_take) begin
       candidate_index_reg <= queue_index_reg[take_slot];
-      candidate_peak_reg  <= queue_peak_reg[take_slot];
-      candidate_lag_reg   <= queue_lag_reg[take_slot];
-      candidate_sum_reg   <= queue_sum_reg[take_slot];
-      candidate_zero_reg  <= (queue_sum_reg[take_slot] == {ROW_SUM_W{1'b0}});
+      candidate_peak_reg <= queue_peak_reg[take_slot];
+      candidate_lag_reg <= queue_lag_reg[take_slot];
+      candidate_sum_reg <= queue_sum_reg[take_slot];
+      candidate_zero_reg <= (queue_sum_reg[take_slot] == {ROW_SUM_W{1'b0}});
+      candidate_second_reg <= queue_second_reg[take_slot];
+      candidate_second_lag_reg <= queue_second_lag_reg[take_slot];
     end
   end
 
@@ -538,6 +519,19 @@ module sacq_row_collect (
     end
   end
 
+  // second peak of the best row, one per entry
+  // Only a row that reaches the first slot can be the best row, so the lower
+  // slots keep no second peak.
+  reg [SECOND_W-1:0] best_second_reg[0:ENTRIES-1];
+  reg [FFT_LOG2-1:0] best_second_lag_reg[0:ENTRIES-1];
+
+  always @(posedge clk) begin
+    if ((state_reg == STATE_INSERT) && (position_reg == {CANDIDATE_W{1'b0}})) begin
+      best_second_reg[candidate_entry_reg]     <= candidate_second_reg;
+      best_second_lag_reg[candidate_entry_reg] <= candidate_second_lag_reg;
+    end
+  end
+
   // results
   reg [ENTRIES-1:0] result_passed_reg;
   reg coarse_done_reg;
@@ -568,6 +562,8 @@ module sacq_row_collect (
       assign result_listed[slot*CANDIDATE_W+:CANDIDATE_W] = listed_reg[slot];
       assign result_peak[slot*ROW_W+:ROW_W] = list_peak_reg[slot*FINE_CANDIDATES];
       assign result_sum[slot*ROW_SUM_W+:ROW_SUM_W] = list_sum_reg[slot*FINE_CANDIDATES];
+      assign result_second[slot*SECOND_W+:SECOND_W] = best_second_reg[slot];
+      assign result_second_lag[slot*FFT_LOG2+:FFT_LOG2] = best_second_lag_reg[slot];
     end
   endgenerate
 

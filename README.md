@@ -25,7 +25,7 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
 - Resampling of each 16,368-sample millisecond to 2,048 complex samples by a 32-bit carrier NCO with 3-bit tables and an exact fractional accumulate-and-dump, eight samples a cycle.
 - A 2,048-point radix-2^2 single-path delay-feedback transform, forward and inverse, one sample per cycle with frames back to back, a per-stage scaling schedule for each frame type and sticky saturation flags.
 - Doppler rows by circular bin rotation (whole-kHz rows from one set of transforms, half-kHz rows from a second set mixed 500 Hz higher), conjugate multiply with scaling and saturation.
-- Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication.
+- Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication. The best row's second peak and its lag go into the fifth word of the record.
 - Fine search of up to four candidate cells per job (the best row peaks, set by `CANDIDATES`), each over 3 Doppler rows at 250 Hz by 35 code offsets at one-sample spacing, with the code rate scaled by (1 + f_d/f_RF). The bank takes four samples a cycle, so four candidates take the time one took at one sample a cycle. The best fine figure is tested against a noise figure converted from the coarse step, and the record reports the winning candidate's rank.
 - A 32-entry job queue, a 32-entry result FIFO, a valid/ready result port, an interrupt and an abort. The fine step of one job overlaps the coarse step of the next.
 - One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them. RAM inputs and the data inputs of every gated unit hold their value between transfers, checked by bound assertions.
@@ -46,7 +46,7 @@ make lint elab test coverage formal mutants
 | Target | What it does |
 | --- | --- |
 | `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
-| `make detection` | 200-trial detection and false-alarm runs on the reference model |
+| `make detection` | 200-trial detection and false-alarm runs on the reference model, and the detection bound with one fine candidate on the true cell |
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
@@ -68,7 +68,9 @@ Each figure names the make target that measured it. The targets are the customer
 | Enable cycles over data-valid cycles (counted from each unit's data ports) of each gated unit during a job, M = 1, 4 and 16, both builds | at most 105% | at most 103.4% (capture core side, M = 1), the resampler 100.0% | `make power` |
 | Detection at 40 dB-Hz, M = 4, 200 trials (code phase within 3 samples, Doppler within 250 Hz) | at least 95% | 90.5% (181 of 200), reference model | `make detection` |
 | False alarms with noise only, 200 trials, default threshold | at most 2% | 1.5% (3 of 200), reference model | `make detection` |
+| Detection of the same 200 trials with one fine candidate on the true cell, reference model / NumPy correlation with an exact carrier | none (95% needed to reach the detection target) | 91.5% (183 of 200) / 94.5% (189 of 200) | `make detection` |
 | Records of ten of those trials through the small build's RTL against the model | equal | equal (7 detected, the same 3 missed) | `make test TESTS='trial_000 ... trial_180'` |
+| Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
 | Line and branch coverage of the RTL over the simulator tests | at least 90% each | 99.5% of lines (2,766 of 2,779), 99.4% of branches (1,440 of 1,449), all 22 cover points hit, no exclusions | `make coverage` |
@@ -83,7 +85,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
 | Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
 
 ## Repository
 
