@@ -371,7 +371,7 @@ module tb_system;
       if (ready) break;
       waits++;
       if (waits > 200000) begin
-        fail($sformatf("%s APB access to 0x%04h never completed", to_tracking ? "to_tracking" : "acquisition",
+        fail($sformatf("%s APB access to 0x%04h never completed", to_tracking ? "tracking" : "acquisition",
                        addr));
         break;
       end
@@ -557,8 +557,8 @@ module tb_system;
     do begin
       repeat (5000) @(posedge clk);
       acq_read(REG_RESULT_LEVEL, data);
-    end while (data[5:0] < SATELLITES && acq_cycles < limit);
-    check(data[5:0] == SATELLITES, $sformatf(
+    end while (int'(data[5:0]) < SATELLITES && acq_cycles < limit);
+    check(int'(data[5:0]) == SATELLITES, $sformatf(
           "%0d of %0d records after %0d cycles", data[5:0], SATELLITES, acq_cycles - acq_capture_cycle));
     acq_done_cycle = acq_cycles;
 
@@ -574,7 +574,7 @@ module tb_system;
       dop = 250.0 * real'($signed(words[1][31:16]));
       expected_phase = truth_code_phase(s, snapshot_start);
       expected_dop = sys_doppler(s, snapshot_start);
-      distance = int'(floor_mod(longint'(phase - expected_phase + 8184), 16368)) - 8184;
+      distance = int'(floor_mod(longint'(phase) - longint'(expected_phase) + 8184, 16368)) - 8184;
       $display("tb_system: record %0d prn %0d kind %0d rank %0d phase %0d (truth %0d) doppler %0.0f Hz (truth %0.1f)",
                s, words[0][7:0], words[0][15:14], words[0][19:18], phase, expected_phase, dop,
                expected_dop);
@@ -793,7 +793,7 @@ module tb_system;
                 "channel %0d: bit sync seen between counts %0d and %0d, too wide to name its dump",
                 channel_of[s], sync_low[s], sync_high[s]));
           epoch++;
-          while (floor_mod(epoch - bit_offset[s], 20) != 0) epoch++;
+          while (floor_mod(epoch - longint'(bit_offset[s]), 20) != 0) epoch++;
           first_bit[s] = sys_bit_index(s, sys_epoch_sample(s, epoch));
           $display("tb_system: channel %0d in bit sync between counts %0d and %0d, position %0d, first bit %0d",
                    channel_of[s], sync_low[s], sync_high[s], bit_position[s], first_bit[s]);
