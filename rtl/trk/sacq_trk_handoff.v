@@ -36,6 +36,8 @@ module sacq_trk_handoff (
   localparam integer PRODUCT_W = 2 * STEP_W;
   localparam integer AID_PRODUCT_W = STEP_W + AID_SHIFT;
   localparam integer WORD_W = 32;
+  localparam integer PERIOD_K_W = 24;
+  localparam integer PERIOD_DOPPLER_W = PERIOD_K_W + DOPPLER_W;
 
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
   localparam [STATE_W-1:0] STATE_STEP = 2'd1;
@@ -45,7 +47,7 @@ module sacq_trk_handoff (
   localparam [WORD_W-1:0] PERIOD_K_WORD = PERIOD_DOPPLER_K;
   localparam [WORD_W-1:0] AID_K_WORD = AID_K;
   localparam [COUNT_W-1:0] MARGIN = {{(COUNT_W - WORD_W) {1'b0}}, MARGIN_WORD};
-  localparam [COUNT_W-1:0] PERIOD_K = {{(COUNT_W - WORD_W) {1'b0}}, PERIOD_K_WORD};
+  localparam [PERIOD_DOPPLER_W-1:0] PERIOD_K = {{(PERIOD_DOPPLER_W - WORD_W) {1'b0}}, PERIOD_K_WORD};
   localparam [STEP_W-1:0] CARRIER_K = TRK_DOPPLER_STEP_250HZ;
   localparam [AID_PRODUCT_W-1:0] AID_FACTOR = {{(AID_PRODUCT_W - WORD_W) {1'b0}}, AID_K_WORD};
   localparam [STEP_W-1:0] CODE_NOMINAL = TRK_CODE_NOMINAL;
@@ -135,8 +137,12 @@ module sacq_trk_handoff (
   // carrier and code steps of the hit
   wire [STEP_W-1:0] doppler_wide = {{(STEP_W - DOPPLER_W) {hit_doppler[DOPPLER_W-1]}}, hit_doppler};
   wire [STEP_W-1:0] hit_doppler_step = doppler_wide * CARRIER_K;
-  wire [COUNT_W-1:0] doppler_count = {{(COUNT_W - DOPPLER_W) {hit_doppler[DOPPLER_W-1]}}, hit_doppler};
-  wire [COUNT_W-1:0] hit_period = PERIOD_NOMINAL - doppler_count * PERIOD_K;
+  wire [PERIOD_DOPPLER_W-1:0] doppler_period_wide = {
+    {(PERIOD_DOPPLER_W - DOPPLER_W) {hit_doppler[DOPPLER_W-1]}}, hit_doppler
+  };
+  wire [PERIOD_DOPPLER_W-1:0] period_shift = doppler_period_wide * PERIOD_K;
+  wire [COUNT_W-1:0] hit_period = PERIOD_NOMINAL -
+      {{(COUNT_W - PERIOD_DOPPLER_W) {period_shift[PERIOD_DOPPLER_W-1]}}, period_shift};
   wire [COUNT_W-1:0] hit_first_epoch = hit_start_count +
       {{(COUNT_W - CODE_PHASE_W_HIT) {1'b0}}, hit_code_phase};
   wire hit_no_bits = (hit_prn >= SBAS_FIRST) && (hit_prn <= SBAS_LAST);
