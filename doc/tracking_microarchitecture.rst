@@ -151,6 +151,32 @@ The handoff takes a waiting hit when it is idle. In the ``hit_take`` cycle of co
    * - ``start_data``
      - Fields ``START_*_LSB`` of the include file: G2 state, start sample ``T``, code fraction ``F0``, carrier step ``C0``, code step ``R0``, Doppler step ``C0 - IF_STEP``, PRN, sequence number, the software flag and the no-data-bits flag, stable in the ``start_valid`` cycle
 
+``hit_take`` is high in every cycle in which ``hit_valid`` is high and the handoff holds no hit, so the take cycle is the cycle of ``N``. The checks of that cycle are combinational: the PRN table (``sacq_trk_prn_table``, generated from the G2 delays by ``rtl/trk/gen_prn_table.py``), ``s_hit_start_count > N`` and ``N - s_hit_start_count > HIT_AGE`` on the full 64-bit count, and a priority pick of the lowest channel in ``ch_idle & ~reserved``, with the channel of a software start accepted in the same cycle removed. A dropped hit gives one ``drop_*`` pulse in the next cycle, for the first check that failed. A refused software start gives ``sw_refused_busy`` when its channel is not idle or is reserved, and otherwise ``sw_refused_late`` when ``T < N + START_MARGIN``.
+
+The epoch is held as a 64-bit whole part and a 32-bit fraction, so the stepping is exact. Because ``N + START_MARGIN`` is an integer, the epoch reaches it exactly when its whole part does, and only the whole part is compared. Each stepping cycle either ends the stepping or adds one period. The period ``16,368 x 2^32 - 11,155,759 d``, ``C0``, the Doppler step ``65,600 d`` and ``R0`` are formed in the take cycle with constant multipliers, and ``IF_STEP`` is the value of that cycle. At the end of the stepping ``T`` is the whole part, plus one when the fraction is not zero, and the distance ``T x 2^32 - X`` is the fraction negated modulo 2^32. The next cycle forms ``F0`` as the upper half of that distance times ``R0`` and loads the start bus. With ``HIT_AGE`` at its largest value and the shortest period (Doppler +32,767), the stepping takes 1,031 periods and the start follows 1,033 cycles after the take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Content
+   * - ``state_reg``
+     - Idle (a hit can be taken), stepping, or multiply and issue
+   * - ``reserved_reg``
+     - One bit per channel, set when a hit or software start picks the channel and cleared when its ``ch_idle`` is low
+   * - ``epoch_whole_reg``, ``epoch_frac_reg``
+     - The epoch ``X`` in 2^-32 sample
+   * - ``period_reg``, ``limit_reg``
+     - The code period in 2^-32 sample and ``N + START_MARGIN``
+   * - ``hit_*_reg``
+     - The picked channel, G2 state, PRN, sequence number, no-data-bits flag, ``C0``, Doppler step and ``R0`` of the hit
+   * - ``start_sample_reg``, ``gap_reg``
+     - ``T`` and ``T x 2^32 - X``
+   * - ``start_valid_reg``, ``start_data_reg``
+     - The start bus, loaded only by an accepted software start or a hit issue
+
+A software start accepted in the cycle of count ``N`` loads the start bus at the end of that cycle, with ``R0 = 2^28 + aid(START_CARRIER - IF_STEP)`` formed in the same cycle. A hit ready to issue in that cycle waits one cycle. A PRN from 120 to 158 sets the no-data-bits flag, and a software start is issued with the flag clear because the start port carries no ``NO_BITS`` bit.
+
 Channel
 -------
 
@@ -185,6 +211,54 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
      - A bit entry, pulsed in the cycle of its commit sample
 
 A stopping channel becomes idle at the edge that ends the cycle of count ``N + UPDATE_LAG - 1``, with ``N`` the stop's count. Every output that must read zero while the channel is idle is cleared before the channel's clock stops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``STATE``
+     - Left at
+   * - Idle
+     - 0
+     - ``start_valid``
+   * - Starting
+     - 1
+     - ``done`` of ``REQ_START``, to armed, or to running when count ``T - 1`` is reached or passed
+   * - Armed
+     - 1
+     - The edge that ends the cycle of count ``T - 1``, to running
+   * - Running (pull-in or track)
+     - 2 or 3
+     - A stop, or a commit with a loss, to idle
+   * - Stopping
+     - 0, ``STOPPING`` set
+     - The end of its lag, to idle
+
+A start loads the start values and the start state of the oscillators (``P = 0``, ``Y = 0``, ``k = 0``, ``F = F0``, ``C = C0``, ``R = R0``) at the edge that ends the ``start_valid`` cycle, and they hold until the channel runs. Entering running at the edge that ends the cycle of count ``T - 1`` then has the same effect as loading them there. The generation advances and ``OVERRUN`` clears at the same edge.
+
+The code generator (``sacq_trk_code_gen``) keeps its G1 and G2 registers one chip ahead of the prompt, so their stage-10 sum is the early chip ``code[k + 1]``, and two flops hold the prompt and late chips. A load takes chip 0 from the initial states, shifts both registers once for chip 1, and forms chip 1,022 (``code[-1]``) from one backward step of the initial states. Every carry of ``F + R`` shifts the window by one chip. The early and late replicas select between the window's chips with ``F >= 2^31``.
+
+The mixer takes the acquisition engine's table signs and doubled entries, so ``i`` and ``q'`` are 4-bit values of magnitude 1, 2, 3 or 6. In the epoch cycle the dump register loads the six sums with that sample included, together with the generation and ``m``, and the accumulators clear.
+
+One 12-bit timer counts ``UPDATE_LAG`` from an epoch to its commit and from a stop to the end of stopping, because a period is far longer than the lag and a stop discards the waiting commit. A result is accepted while a commit is awaited, its generation matches and the channel is running. A result that arrives in the cycle of count ``E + UPDATE_LAG - 1`` is committed directly from the result bus at the end of that cycle. A stop in the cycle of a commit sample masks that commit's ``lock_event``, ``sync_event`` and ``bit_valid``. ``status`` and ``meas`` already show the stopping channel in the cycle of its stop, so a measurement tick at the stop's count latches a channel that is not running. A stop in the cycle of a loss's commit sample finds the channel idle and has no effect.
+
+A stop that finds a start or a dump request waiting leaves it until its ``done`` or ``take`` and raises ``REQ_STOP`` in the next cycle, so a request never changes before it is served. The dump is then answered after the stop and its result is dropped. ``busy`` is high while the channel is not idle, holds a request or has a pulse register set, so the clock runs for the edge that clears the last pulse.
+
+The counters of the measurement advance at every epoch: the epoch count, ``m``, and after bit synchronization the millisecond in the bit and the bit count. The commit that synchronizes the channel sets the millisecond to ``(m - BIT_POSITION) mod 20`` for the current period and the bit count to 1 when that millisecond is 0, and to 0 otherwise. From then on the bit count advances at every epoch that brings the millisecond back to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``OVERRUN`` cause
+     - Outcome
+   * - An epoch while the previous dump still waits for ``take``
+     - The new dump replaces the waiting one
+   * - No result at the commit edge
+     - The old carrier step, code step and flags stay
+   * - ``done`` of the start after count ``T - 1``
+     - The channel runs from the cycle after ``done``
+
+Each cause also pulses ``overrun_event``.
 
 Loop engine
 -----------
