@@ -295,37 +295,13 @@ module sacq_trk_handoff (
   assign start_valid = start_valid_reg;
   assign start_data  = start_data_reg;
 
-  // refusals and drops, one reason each
-  reg sw_refused_busy_reg;
-  reg sw_refused_late_reg;
-  reg drop_no_channel_reg;
-  reg drop_bad_prn_reg;
-  reg drop_ahead_reg;
-  reg drop_too_old_reg;
-
-  always @(posedge fe_clk) begin
-    if (!fe_rst_n) begin
-      sw_refused_busy_reg <= 1'b0;
-      sw_refused_late_reg <= 1'b0;
-      drop_no_channel_reg <= 1'b0;
-      drop_bad_prn_reg    <= 1'b0;
-      drop_ahead_reg      <= 1'b0;
-      drop_too_old_reg    <= 1'b0;
-    end else begin
-      sw_refused_busy_reg <= sw_start && !sw_free;
-      sw_refused_late_reg <= sw_start && sw_free && sw_late;
-      drop_bad_prn_reg    <= hit_take && hit_bad_prn;
-      drop_ahead_reg      <= hit_take && !hit_bad_prn && hit_ahead;
-      drop_too_old_reg    <= hit_take && !hit_bad_prn && !hit_ahead && hit_old;
-      drop_no_channel_reg <= hit_take && !hit_bad_prn && !hit_ahead && !hit_old && hit_no_channel;
-    end
-  end
-
-  assign sw_refused_busy = sw_refused_busy_reg;
-  assign sw_refused_late = sw_refused_late_reg;
-  assign drop_no_channel = drop_no_channel_reg;
-  assign drop_bad_prn    = drop_bad_prn_reg;
-  assign drop_ahead      = drop_ahead_reg;
-  assign drop_too_old    = drop_too_old_reg;
+  // Refusals and drops are flagged in the cycle of their judgement, as the
+  // flags of that count. A refused software start can give both reasons.
+  assign sw_refused_busy = sw_start && !sw_free;
+  assign sw_refused_late = sw_start && sw_late;
+  assign drop_bad_prn    = hit_take && hit_bad_prn;
+  assign drop_ahead      = hit_take && !hit_bad_prn && hit_ahead;
+  assign drop_too_old    = hit_take && !hit_bad_prn && !hit_ahead && hit_old;
+  assign drop_no_channel = hit_take && !hit_bad_prn && !hit_ahead && !hit_old && hit_no_channel;
 
 endmodule

@@ -6,6 +6,7 @@ module sacq_trk_handoff_checker (
     stepping,
     hit_issue,
     limit,
+    sw_start,
     sw_accept,
     sw_pick,
     reserved,
@@ -30,6 +31,7 @@ module sacq_trk_handoff_checker (
   input wire stepping;
   input wire hit_issue;
   input wire [COUNT_W-1:0] limit;
+  input wire sw_start;
   input wire sw_accept;
   input wire [CH-1:0] sw_pick;
   input wire [CH-1:0] reserved;
@@ -81,10 +83,14 @@ module sacq_trk_handoff_checker (
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n) hit_issue |=> start_sample >= limit)
   else $error("hit start sample %0d before its margin %0d", start_sample, limit);
 
-  // one reason per refusal or drop
-  a_one_refusal :
-  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) $onehot0(refusals))
-  else $error("software start refused for two reasons");
+  // refusals and drops come with their judgement
+  a_refusal_judged :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) refusals != '0 |-> sw_start && !sw_accept)
+  else $error("software start refusal without a refused start");
+
+  a_drop_with_take :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) drops != '0 |-> hit_take)
+  else $error("hit drop outside a take");
 
   a_one_drop :
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n) $onehot0(drops))
@@ -102,6 +108,7 @@ bind sacq_trk_handoff sacq_trk_handoff_checker u_handoff_checker (
     .stepping    (state_reg == STATE_STEP),
     .hit_issue   (hit_issue),
     .limit       (limit_reg),
+    .sw_start    (sw_start),
     .sw_accept   (sw_accept),
     .sw_pick     (sw_pick),
     .reserved    (reserved_reg),
