@@ -153,15 +153,15 @@ The handoff takes a waiting hit when it is idle. In the ``hit_take`` cycle of co
 
 ``hit_take`` is high in every cycle in which ``hit_valid`` is high and the handoff holds no hit, so the take cycle is the cycle of ``N``. The checks of that cycle are combinational: the PRN table (``sacq_trk_prn_table``, generated from the G2 delays by ``rtl/trk/gen_prn_table.py``), ``s_hit_start_count > N`` and ``N - s_hit_start_count > HIT_AGE`` on the full 64-bit count, and a priority pick of the lowest channel in ``ch_idle & ~reserved``, with the channel of a software start accepted in the same cycle removed. A dropped hit gives one ``drop_*`` pulse in the take cycle, for the first check that failed. A refused software start gives, in its own cycle, ``sw_refused_busy`` when its channel is not idle or is reserved and ``sw_refused_late`` when ``T < N + START_MARGIN``, both when both hold.
 
-The epoch is held as a 64-bit whole part and a 32-bit fraction, so the stepping is exact. Because ``N + START_MARGIN`` is an integer, the epoch reaches it exactly when its whole part does, and only the whole part is compared. Each stepping cycle either ends the stepping or adds one period. The period ``16,368 x 2^32 - 11,155,759 d``, ``C0``, the Doppler step ``65,600 d`` and ``R0`` are formed in the take cycle with constant multipliers, and ``IF_STEP`` is the value of that cycle. At the end of the stepping ``T`` is the whole part, plus one when the fraction is not zero, and the distance ``T x 2^32 - X`` is the fraction negated modulo 2^32. The next cycle forms ``F0`` as the upper half of that distance times ``R0`` and loads the start bus. With ``HIT_AGE`` at its largest value and the shortest period (Doppler +32,767), the stepping takes 1,031 periods and the start follows 1,033 cycles after the take.
+The epoch is held as a 64-bit whole part and a 32-bit fraction, so the stepping is exact. Because ``N + START_MARGIN`` is an integer, the epoch reaches it exactly when its whole part does, and only the whole part is compared. Each stepping cycle either ends the stepping or adds one period. The period ``16,368 x 2^32 - 11,155,759 d``, ``C0``, the Doppler step ``65,600 d`` and ``R0`` are formed in the take cycle with constant multipliers, and ``IF_STEP`` is the value of that cycle. In the cycle that ends the stepping, ``T`` is the whole part, plus one when the fraction is not zero, the distance ``T x 2^32 - X`` is the fraction negated modulo 2^32, and ``F0`` is the upper half of that distance times ``R0``. The start bus is loaded at the end of that cycle, so ``start_valid`` is high in the cycle of count ``N + steps + 2``. With ``HIT_AGE`` at its largest value and the shortest period (Doppler +32,767), the stepping takes 1,031 periods.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
      - Content
-   * - ``state_reg``
-     - Idle (a hit can be taken), stepping, or multiply and issue
+   * - ``stepping_reg``
+     - A kept hit is being stepped, and no hit is taken
    * - ``reserved_reg``
      - One bit per channel, set when a hit or software start picks the channel and cleared when its ``ch_idle`` is low
    * - ``epoch_whole_reg``, ``epoch_frac_reg``
@@ -170,8 +170,6 @@ The epoch is held as a 64-bit whole part and a 32-bit fraction, so the stepping 
      - The code period in 2^-32 sample and ``N + START_MARGIN``
    * - ``hit_*_reg``
      - The picked channel, G2 state, PRN, sequence number, no-data-bits flag, ``C0``, Doppler step and ``R0`` of the hit
-   * - ``start_sample_reg``, ``gap_reg``
-     - ``T`` and ``T x 2^32 - X``
    * - ``start_valid_reg``, ``start_data_reg``
      - The start bus, loaded only by an accepted software start or a hit issue
 

@@ -31,7 +31,6 @@ module sacq_trk_handoff (
   `include "sacq_trk_defs.vh"
 
   localparam integer CH = TRK_CHANNELS;
-  localparam integer STATE_W = 2;
   localparam integer FRAC_W = 32;
   localparam integer PRODUCT_W = 2 * STEP_W;
   localparam integer AID_PRODUCT_W = STEP_W + AID_SHIFT;
@@ -39,9 +38,6 @@ module sacq_trk_handoff (
   localparam integer PERIOD_K_W = 24;
   localparam integer PERIOD_DOPPLER_W = PERIOD_K_W + DOPPLER_W;
 
-  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-  localparam [STATE_W-1:0] STATE_STEP = 2'd1;
-  localparam [STATE_W-1:0] STATE_MULTIPLY = 2'd2;
 
   localparam [WORD_W-1:0] MARGIN_WORD = START_MARGIN;
   localparam [WORD_W-1:0] PERIOD_K_WORD = PERIOD_DOPPLER_K;
@@ -97,7 +93,7 @@ module sacq_trk_handoff (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [STATE_W-1:0] state_reg;
+  reg stepping_reg;
   reg [CH-1:0] reserved_reg;
 
   // software start, judged in its own cycle
@@ -120,7 +116,7 @@ module sacq_trk_handoff (
       .g2   (prn_g2)
   );
 
-  assign hit_take = hit_valid && (state_reg == STATE_IDLE);
+  assign hit_take = hit_valid && !stepping_reg;
 
   wire [COUNT_W-1:0] hit_age_wide = {{(COUNT_W - HIT_AGE_W) {1'b0}}, hit_age};
   wire [COUNT_W-1:0] hit_elapsed = count - hit_start_count;
@@ -160,8 +156,6 @@ module sacq_trk_handoff (
   reg [COUNT_W-1:0] limit_reg;
   reg [COUNT_W-1:0] epoch_whole_reg;
   reg [FRAC_W-1:0] epoch_frac_reg;
-  reg [COUNT_W-1:0] start_sample_reg;
-  reg [FRAC_W-1:0] gap_reg;
 
   always @(posedge fe_clk) begin
     if (hit_keep) begin
@@ -188,52 +182,32 @@ module sacq_trk_handoff (
     if (hit_keep) begin
       epoch_whole_reg <= hit_first_epoch;
       epoch_frac_reg  <= {FRAC_W{1'b0}};
-    end else if (state_reg == STATE_STEP && !stepped) begin
+    end else if (stepping_reg && !stepped) begin
       epoch_whole_reg <= epoch_next[FRAC_W+:COUNT_W];
       epoch_frac_reg  <= epoch_next[FRAC_W-1:0];
     end
   end
 
-  // T rounds the epoch up, and the code fraction covers the distance to it
-  always @(posedge fe_clk) begin
-    if (state_reg == STATE_STEP && stepped) begin
-      start_sample_reg <= epoch_whole_reg + {{(COUNT_W - 1) {1'b0}}, !frac_zero};
-      gap_reg          <= -epoch_frac_reg;
-    end
-  end
-
-  // the code fraction, one 32 by 32 multiply whose low half is dropped
+  // T rounds the epoch up, and the code fraction is the distance to it times
+  // R0, one 32 by 32 multiply whose low half is dropped
+  wire [COUNT_W-1:0] hit_start_sample = epoch_whole_reg + {{(COUNT_W - 1) {1'b0}}, !frac_zero};
+  wire [FRAC_W-1:0] gap = -epoch_frac_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] frac_product = gap_reg * hit_code_step_reg;
+  wire [PRODUCT_W-1:0] frac_product = gap * hit_code_step_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHASE_W-1:0] hit_frac = frac_product[PRODUCT_W-1:PRODUCT_W-PHASE_W];
 
   // A software start judged in the same cycle is issued first, and the hit
   // waits one cycle.
-  wire hit_issue = (state_reg == STATE_MULTIPLY) && !sw_accept;
+  wire hit_issue = stepping_reg && stepped && !sw_accept;
 
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin
-      state_reg <= STATE_IDLE;
-    end else begin
-      case (state_reg)
-        STATE_IDLE: begin
-          if (hit_keep) begin
-            state_reg <= STATE_STEP;
-          end
-        end
-        STATE_STEP: begin
-          if (stepped) begin
-            state_reg <= STATE_MULTIPLY;
-          end
-        end
-        STATE_MULTIPLY: begin
-          if (hit_issue) begin
-            state_reg <= STATE_IDLE;
-          end
-        end
-        default: state_reg <= STATE_IDLE;
-      endcase
+      stepping_reg <= 1'b0;
+    end else if (hit_keep) begin
+      stepping_reg <= 1'b1;
+    end else if (hit_issue) begin
+      stepping_reg <= 1'b0;
     end
   end
 
@@ -286,7 +260,7 @@ module sacq_trk_handoff (
         hit_code_step_reg,
         hit_carrier_reg,
         hit_frac,
-        start_sample_reg,
+        hit_start_sample,
         hit_g2_reg
       };
     end

@@ -105,7 +105,7 @@ bind sacq_trk_handoff sacq_trk_handoff_checker u_handoff_checker (
     .fe_rst_n    (fe_rst_n),
     .hit_valid   (hit_valid),
     .hit_take    (hit_take),
-    .stepping    (state_reg == STATE_STEP),
+    .stepping    (stepping_reg),
     .hit_issue   (hit_issue),
     .limit       (limit_reg),
     .sw_start    (sw_start),
