@@ -107,6 +107,7 @@ module sacq_trk_channel (
   reg [STATE_W-1:0] state_reg;
   reg [LAG_W-1:0] lag_timer_reg;
   reg commit_wait_reg;
+  reg [COUNT_W-1:0] start_sample_reg;
 
   wire state_idle = state_reg == STATE_IDLE;
   wire state_starting = state_reg == STATE_STARTING;
@@ -115,7 +116,6 @@ module sacq_trk_channel (
   wire state_stopping = state_reg == STATE_STOPPING;
 
   wire [COUNT_W-1:0] count_next = count + 1'b1;
-  wire [COUNT_W-1:0] start_sample_value;
 
   wire start_accept = start_valid && state_idle;
   wire stop_accept = stop && (state_starting || state_armed || state_running);
@@ -131,8 +131,8 @@ module sacq_trk_channel (
   wire req_start = req_reg && (req_kind_reg == REQ_START);
   wire req_end = req_dump ? take : (req_reg && done);
   wire seeded = state_starting && req_start && done;
-  wire seed_late = seeded && (count_next > start_sample_value);
-  wire arm_reached = count_valid && (count_next == start_sample_value);
+  wire seed_late = seeded && (count_next > start_sample_reg);
+  wire arm_reached = count_valid && (count_next == start_sample_reg);
 
   // carrier and code oscillators
   reg [PHASE_W-1:0] phase_reg;
@@ -359,7 +359,6 @@ module sacq_trk_channel (
   reg source_no_bits_reg;
   reg [SEQ_W-1:0] source_seq_reg;
   reg [PRN_W-1:0] source_prn_reg;
-  reg [COUNT_W-1:0] start_sample_reg;
   reg [COUNT_W-1:0] end_sample_reg;
   reg [STEP_W-1:0] seed_doppler_reg;
   reg overrun_reg;
@@ -385,8 +384,6 @@ module sacq_trk_channel (
       generation_reg      <= generation_reg + GEN_ONE;
     end
   end
-
-  assign start_sample_value = start_sample_reg;
 
   always @(posedge fe_gclk) begin
     if (!fe_rst_n) begin
