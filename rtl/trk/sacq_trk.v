@@ -33,7 +33,7 @@ module sacq_trk (
 
   // the protection field and the hit figures carry nothing the block uses
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 2:0] unused_pprot = s_apb_pprot;
+  wire [2:0] unused_pprot = s_apb_pprot;
   wire [31:0] unused_peak = s_hit_peak;
   wire [31:0] unused_noise = s_hit_noise;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -79,21 +79,21 @@ module sacq_trk (
   end
 
   // bus bridge
-  wire                     reg_req;
-  wire                     reg_write;
-  wire [   TRK_ADDR_W-1:0] reg_addr;
-  wire [   TRK_DATA_W-1:0] reg_wdata;
-  wire                     reg_strb_ok;
-  wire                     reg_resp;
-  wire [   TRK_DATA_W-1:0] reg_rdata;
-  wire                     reg_slverr;
-  wire                     hit_valid;
-  wire                     hit_take;
-  wire [        PRN_W-1:0] hit_prn;
-  wire [        SEQ_W-1:0] hit_seq;
+  wire                        reg_req;
+  wire                        reg_write;
+  wire [      TRK_ADDR_W-1:0] reg_addr;
+  wire [      TRK_DATA_W-1:0] reg_wdata;
+  wire                        reg_strb_ok;
+  wire                        reg_resp;
+  wire [      TRK_DATA_W-1:0] reg_rdata;
+  wire                        reg_slverr;
+  wire                        hit_valid;
+  wire                        hit_take;
+  wire [           PRN_W-1:0] hit_prn;
+  wire [           SEQ_W-1:0] hit_seq;
   wire [CODE_PHASE_W_HIT-1:0] hit_code_phase;
-  wire [    DOPPLER_W-1:0] hit_doppler;
-  wire [      COUNT_W-1:0] hit_start_count;
+  wire [       DOPPLER_W-1:0] hit_doppler;
+  wire [         COUNT_W-1:0] hit_start_count;
 
   sacq_trk_bridge u_bridge (
       .clk              (clk),
@@ -136,44 +136,45 @@ module sacq_trk (
   );
 
   // registers
-  wire [                31:0] if_step;
-  wire [                31:0] pll_pull_in;
-  wire [                31:0] pll_track;
-  wire [                31:0] fll_gain;
-  wire [                31:0] dll_gain;
-  wire [                31:0] lock_cfg;
-  wire [                31:0] lock_time;
-  wire [                31:0] pull_in_cfg;
-  wire [                31:0] cn0_cfg;
-  wire [       HIT_AGE_W-1:0] hit_age;
-  wire [                13:0] power_force;
-  wire                        sw_start;
-  wire [   TRK_CHANNEL_W-1:0] sw_start_channel;
-  wire [            G2_W-1:0] sw_start_g2;
-  wire [         COUNT_W-1:0] sw_start_sample;
-  wire [         PHASE_W-1:0] sw_start_code;
-  wire [          STEP_W-1:0] sw_start_carrier;
-  wire                        sw_refused_busy;
-  wire                        sw_refused_late;
-  wire                        drop_no_channel;
-  wire                        drop_bad_prn;
-  wire                        drop_ahead;
-  wire                        drop_too_old;
-  wire [                CH-1:0] ch_stop;
-  wire [           CH*32-1:0] ch_status;
-  wire [           CH*32-1:0] ch_source;
-  wire [      CH*COUNT_W-1:0] ch_start_sample;
-  wire [      CH*COUNT_W-1:0] ch_end_sample;
-  wire [       CH*STEP_W-1:0] ch_carrier;
-  wire [       CH*STEP_W-1:0] ch_code;
-  wire [       CH*MEAS_W-1:0] ch_meas;
-  wire [                CH-1:0] ch_lock_event;
-  wire [                CH-1:0] ch_sync_event;
-  wire [                CH-1:0] ch_loss_event;
-  wire [                CH-1:0] ch_overrun_event;
-  wire [                CH-1:0] ch_bit_valid;
-  wire [                CH-1:0] ch_bit;
-  wire [  CH*BIT_INDEX_W-1:0] ch_bit_index;
+  wire [              31:0] if_step;
+  wire [              31:0] pll_pull_in;
+  wire [              31:0] pll_track;
+  wire [              31:0] fll_gain;
+  wire [              31:0] dll_gain;
+  wire [              31:0] lock_cfg;
+  wire [              31:0] lock_time;
+  wire [              31:0] pull_in_cfg;
+  wire [              31:0] cn0_cfg;
+  wire [     HIT_AGE_W-1:0] hit_age;
+  wire [              13:0] power_force;
+  wire                      sw_start;
+  wire [ TRK_CHANNEL_W-1:0] sw_start_channel;
+  wire [          G2_W-1:0] sw_start_g2;
+  wire [       COUNT_W-1:0] sw_start_sample;
+  wire [       PHASE_W-1:0] sw_start_code;
+  wire [        STEP_W-1:0] sw_start_carrier;
+  wire                      sw_start_no_bits;
+  wire                      sw_refused_busy;
+  wire                      sw_refused_late;
+  wire                      drop_no_channel;
+  wire                      drop_bad_prn;
+  wire                      drop_ahead;
+  wire                      drop_too_old;
+  wire [            CH-1:0] ch_stop;
+  wire [         CH*32-1:0] ch_status;
+  wire [         CH*32-1:0] ch_source;
+  wire [    CH*COUNT_W-1:0] ch_start_sample;
+  wire [    CH*COUNT_W-1:0] ch_end_sample;
+  wire [     CH*STEP_W-1:0] ch_carrier;
+  wire [     CH*STEP_W-1:0] ch_code;
+  wire [     CH*MEAS_W-1:0] ch_meas;
+  wire [            CH-1:0] ch_lock_event;
+  wire [            CH-1:0] ch_sync_event;
+  wire [            CH-1:0] ch_loss_event;
+  wire [            CH-1:0] ch_overrun_event;
+  wire [            CH-1:0] ch_bit_valid;
+  wire [            CH-1:0] ch_bit;
+  wire [CH*BIT_INDEX_W-1:0] ch_bit_index;
 
   sacq_trk_regs u_regs (
       .fe_clk          (fe_clk),
@@ -204,6 +205,7 @@ module sacq_trk (
       .sw_start_sample (sw_start_sample),
       .sw_start_code   (sw_start_code),
       .sw_start_carrier(sw_start_carrier),
+      .sw_start_no_bits(sw_start_no_bits),
       .sw_refused_busy (sw_refused_busy),
       .sw_refused_late (sw_refused_late),
       .drop_no_channel (drop_no_channel),
@@ -252,6 +254,7 @@ module sacq_trk (
       .sw_start_sample (sw_start_sample),
       .sw_start_code   (sw_start_code),
       .sw_start_carrier(sw_start_carrier),
+      .sw_start_no_bits(sw_start_no_bits),
       .sw_refused_busy (sw_refused_busy),
       .sw_refused_late (sw_refused_late),
       .drop_no_channel (drop_no_channel),
@@ -286,14 +289,14 @@ module sacq_trk (
   );
 
   // channels
-  wire [  CH*REQ_KIND_W-1:0] ch_req_kind;
-  wire [     CH*DUMP_W-1:0] ch_dump;
-  wire [     CH*STEP_W-1:0] ch_seed_doppler;
-  wire [            CH-1:0] ch_seed_no_bits;
-  wire [            CH-1:0] loop_take;
-  wire [            CH-1:0] loop_done;
-  wire [            CH-1:0] res_valid;
-  wire [         RES_W-1:0] res_data;
+  wire [CH*REQ_KIND_W-1:0] ch_req_kind;
+  wire [    CH*DUMP_W-1:0] ch_dump;
+  wire [    CH*STEP_W-1:0] ch_seed_doppler;
+  wire [           CH-1:0] ch_seed_no_bits;
+  wire [           CH-1:0] loop_take;
+  wire [           CH-1:0] loop_done;
+  wire [           CH-1:0] res_valid;
+  wire [        RES_W-1:0] res_data;
 
   genvar channel;
   generate

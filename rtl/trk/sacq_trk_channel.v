@@ -1,37 +1,37 @@
 module sacq_trk_channel (
-    fe_gclk,
-    fe_rst_n,
-    count,
-    count_valid,
-    sample,
-    start_valid,
-    start_data,
-    stop,
-    busy,
-    idle,
-    req,
-    req_kind,
-    dump,
-    seed_doppler,
-    seed_no_bits,
-    take,
-    done,
-    res_valid,
-    res_data,
-    status,
-    source,
-    start_sample,
-    end_sample,
-    carrier,
-    code,
-    meas,
-    lock_event,
-    sync_event,
-    loss_event,
-    overrun_event,
-    bit_valid,
-    bit_value,
-    bit_index
+    input  wire         fe_gclk,
+    input  wire         fe_rst_n,
+    input  wire [ 63:0] count,
+    input  wire         count_valid,
+    input  wire [  1:0] sample,
+    input  wire         start_valid,
+    input  wire [219:0] start_data,
+    input  wire         stop,
+    output wire         busy,
+    output wire         idle,
+    output wire         req,
+    output wire [  1:0] req_kind,
+    output wire [116:0] dump,
+    output wire [ 31:0] seed_doppler,
+    output wire         seed_no_bits,
+    input  wire         take,
+    input  wire         done,
+    input  wire         res_valid,
+    input  wire [102:0] res_data,
+    output reg  [ 31:0] status,
+    output wire [ 31:0] source,
+    output wire [ 63:0] start_sample,
+    output wire [ 63:0] end_sample,
+    output wire [ 31:0] carrier,
+    output wire [ 31:0] code,
+    output reg  [223:0] meas,
+    output wire         lock_event,
+    output wire         sync_event,
+    output wire         loss_event,
+    output wire         overrun_event,
+    output wire         bit_valid,
+    output wire         bit_value,
+    output wire [ 15:0] bit_index
 );
 
   `include "sacq_trk_defs.vh"
@@ -56,40 +56,6 @@ module sacq_trk_channel (
   localparam [MS_W-1:0] LAST_MS = LAST_MS_VALUE[MS_W-1:0];
   localparam [MS_W-1:0] MS_WRAP = MS_PER_BIT[MS_W-1:0];
   localparam [GEN_W-1:0] GEN_ONE = 1;
-
-  input wire fe_gclk;
-  input wire fe_rst_n;
-  input wire [COUNT_W-1:0] count;
-  input wire count_valid;
-  input wire [1:0] sample;
-  input wire start_valid;
-  input wire [START_W-1:0] start_data;
-  input wire stop;
-  output wire busy;
-  output wire idle;
-  output wire req;
-  output wire [REQ_KIND_W-1:0] req_kind;
-  output wire [DUMP_W-1:0] dump;
-  output wire [STEP_W-1:0] seed_doppler;
-  output wire seed_no_bits;
-  input wire take;
-  input wire done;
-  input wire res_valid;
-  input wire [RES_W-1:0] res_data;
-  output reg [WORD_W-1:0] status;
-  output wire [WORD_W-1:0] source;
-  output wire [COUNT_W-1:0] start_sample;
-  output wire [COUNT_W-1:0] end_sample;
-  output wire [STEP_W-1:0] carrier;
-  output wire [STEP_W-1:0] code;
-  output reg [MEAS_W-1:0] meas;
-  output wire lock_event;
-  output wire sync_event;
-  output wire loss_event;
-  output wire overrun_event;
-  output wire bit_valid;
-  output wire bit_value;
-  output wire [BIT_INDEX_W-1:0] bit_index;
 
   // start fields
   wire [G2_W-1:0] start_g2 = start_data[START_G2_LSB+:G2_W];
@@ -190,12 +156,12 @@ module sacq_trk_channel (
   endfunction
 
   // accumulators
-  reg [ACC_W-1:0] ie_reg;
-  reg [ACC_W-1:0] qe_reg;
-  reg [ACC_W-1:0] ip_reg;
-  reg [ACC_W-1:0] qp_reg;
-  reg [ACC_W-1:0] il_reg;
-  reg [ACC_W-1:0] ql_reg;
+  reg  [ACC_W-1:0] ie_reg;
+  reg  [ACC_W-1:0] qe_reg;
+  reg  [ACC_W-1:0] ip_reg;
+  reg  [ACC_W-1:0] qp_reg;
+  reg  [ACC_W-1:0] il_reg;
+  reg  [ACC_W-1:0] ql_reg;
 
   wire [ACC_W-1:0] ie_next = ie_reg + product(i_level, i_negative ^ early_bit);
   wire [ACC_W-1:0] qe_next = qe_reg + product(q_level, q_negative ^ early_bit);
@@ -234,7 +200,9 @@ module sacq_trk_channel (
 
   always @(posedge fe_gclk) begin
     if (epoch) begin
-      dump_reg <= {period_ms_reg, generation_reg, ql_next, il_next, qp_next, ip_next, qe_next, ie_next};
+      dump_reg <= {
+        period_ms_reg, generation_reg, ql_next, il_next, qp_next, ip_next, qe_next, ie_next
+      };
     end
   end
 
@@ -416,9 +384,9 @@ module sacq_trk_channel (
       chip_reg   <= {CHIP_W{1'b0}};
       frac_reg   <= start_frac;
     end else if (sample_step) begin
-      phase_reg <= phase_sum[PHASE_W-1:0];
+      phase_reg  <= phase_sum[PHASE_W-1:0];
       cycles_reg <= cycles_reg + {{(PHASE_W - 1) {1'b0}}, phase_sum[PHASE_W]};
-      frac_reg <= frac_sum[PHASE_W-1:0];
+      frac_reg   <= frac_sum[PHASE_W-1:0];
       if (chip_advance) begin
         chip_reg <= (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + 1'b1;
       end
@@ -534,11 +502,11 @@ module sacq_trk_channel (
   assign bit_index     = bit_index_reg;
 
   // engine ports
-  assign req          = req_reg;
-  assign req_kind     = req_kind_reg;
-  assign dump         = dump_reg;
-  assign seed_doppler = seed_doppler_reg;
-  assign seed_no_bits = source_no_bits_reg;
+  assign req           = req_reg;
+  assign req_kind      = req_kind_reg;
+  assign dump          = dump_reg;
+  assign seed_doppler  = seed_doppler_reg;
+  assign seed_no_bits  = source_no_bits_reg;
 
   // The clock runs one edge past the last pulse, so every pulse returns to
   // zero before the gate closes.
@@ -585,7 +553,7 @@ module sacq_trk_channel (
         meas[MEAS_BITS_LSB+MEAS_BITS_COUNT_LSB+:BIT_COUNT_W] = bit_count_reg;
       end
       meas[MEAS_CYCLES_LSB+:PHASE_W] = cycles_reg;
-      meas[MEAS_PHASE_LSB+:PHASE_W] = phase_reg;
+      meas[MEAS_PHASE_LSB+:PHASE_W]  = phase_reg;
       meas[MEAS_CARRIER_LSB+:STEP_W] = carrier_reg;
     end
   end

@@ -1,31 +1,32 @@
 module sacq_trk_handoff (
-    fe_clk,
-    fe_rst_n,
-    count,
-    if_step,
-    hit_age,
-    hit_valid,
-    hit_take,
-    hit_prn,
-    hit_seq,
-    hit_code_phase,
-    hit_doppler,
-    hit_start_count,
-    sw_start,
-    sw_start_channel,
-    sw_start_g2,
-    sw_start_sample,
-    sw_start_code,
-    sw_start_carrier,
-    sw_refused_busy,
-    sw_refused_late,
-    drop_no_channel,
-    drop_bad_prn,
-    drop_ahead,
-    drop_too_old,
-    ch_idle,
-    start_valid,
-    start_data
+    input  wire         fe_clk,
+    input  wire         fe_rst_n,
+    input  wire [ 63:0] count,
+    input  wire [ 31:0] if_step,
+    input  wire [ 23:0] hit_age,
+    input  wire         hit_valid,
+    output wire         hit_take,
+    input  wire [  7:0] hit_prn,
+    input  wire [  7:0] hit_seq,
+    input  wire [ 13:0] hit_code_phase,
+    input  wire [ 15:0] hit_doppler,
+    input  wire [ 63:0] hit_start_count,
+    input  wire         sw_start,
+    input  wire [  3:0] sw_start_channel,
+    input  wire [  9:0] sw_start_g2,
+    input  wire [ 63:0] sw_start_sample,
+    input  wire [ 31:0] sw_start_code,
+    input  wire [ 31:0] sw_start_carrier,
+    input  wire         sw_start_no_bits,
+    output wire         sw_refused_busy,
+    output wire         sw_refused_late,
+    output wire         drop_no_channel,
+    output wire         drop_bad_prn,
+    output wire         drop_ahead,
+    output wire         drop_too_old,
+    input  wire [ 11:0] ch_idle,
+    output wire [ 11:0] start_valid,
+    output wire [219:0] start_data
 );
 
   `include "sacq_trk_defs.vh"
@@ -38,45 +39,18 @@ module sacq_trk_handoff (
   localparam integer PERIOD_K_W = 24;
   localparam integer PERIOD_DOPPLER_W = PERIOD_K_W + DOPPLER_W;
 
-
   localparam [WORD_W-1:0] MARGIN_WORD = START_MARGIN;
   localparam [WORD_W-1:0] PERIOD_K_WORD = PERIOD_DOPPLER_K;
   localparam [WORD_W-1:0] AID_K_WORD = AID_K;
   localparam [COUNT_W-1:0] MARGIN = {{(COUNT_W - WORD_W) {1'b0}}, MARGIN_WORD};
-  localparam [PERIOD_DOPPLER_W-1:0] PERIOD_K = {{(PERIOD_DOPPLER_W - WORD_W) {1'b0}}, PERIOD_K_WORD};
+  localparam [PERIOD_DOPPLER_W-1:0] PERIOD_K = {
+    {(PERIOD_DOPPLER_W - WORD_W) {1'b0}}, PERIOD_K_WORD
+  };
   localparam [STEP_W-1:0] CARRIER_K = TRK_DOPPLER_STEP_250HZ;
   localparam [AID_PRODUCT_W-1:0] AID_FACTOR = {{(AID_PRODUCT_W - WORD_W) {1'b0}}, AID_K_WORD};
   localparam [STEP_W-1:0] CODE_NOMINAL = TRK_CODE_NOMINAL;
   localparam [PRN_W-1:0] SBAS_FIRST = SBAS_PRN_FIRST[PRN_W-1:0];
   localparam [PRN_W-1:0] SBAS_LAST = SBAS_PRN_LAST[PRN_W-1:0];
-
-  input wire fe_clk;
-  input wire fe_rst_n;
-  input wire [COUNT_W-1:0] count;
-  input wire [STEP_W-1:0] if_step;
-  input wire [HIT_AGE_W-1:0] hit_age;
-  input wire hit_valid;
-  output wire hit_take;
-  input wire [PRN_W-1:0] hit_prn;
-  input wire [SEQ_W-1:0] hit_seq;
-  input wire [CODE_PHASE_W_HIT-1:0] hit_code_phase;
-  input wire [DOPPLER_W-1:0] hit_doppler;
-  input wire [COUNT_W-1:0] hit_start_count;
-  input wire sw_start;
-  input wire [TRK_CHANNEL_W-1:0] sw_start_channel;
-  input wire [G2_W-1:0] sw_start_g2;
-  input wire [COUNT_W-1:0] sw_start_sample;
-  input wire [PHASE_W-1:0] sw_start_code;
-  input wire [STEP_W-1:0] sw_start_carrier;
-  output wire sw_refused_busy;
-  output wire sw_refused_late;
-  output wire drop_no_channel;
-  output wire drop_bad_prn;
-  output wire drop_ahead;
-  output wire drop_too_old;
-  input wire [CH-1:0] ch_idle;
-  output wire [CH-1:0] start_valid;
-  output wire [START_W-1:0] start_data;
 
   // code step of a carrier Doppler step, 2^28 + (d x 43,577) >> 26 with d
   // signed; the product is formed modulo 2^(32 + 26), which holds it exactly
@@ -239,7 +213,7 @@ module sacq_trk_handoff (
   always @(posedge fe_clk) begin
     if (sw_accept) begin
       start_data_reg <= {
-        1'b0,
+        sw_start_no_bits,
         1'b1,
         {SEQ_W{1'b0}},
         {PRN_W{1'b0}},
@@ -266,8 +240,8 @@ module sacq_trk_handoff (
     end
   end
 
-  assign start_valid = start_valid_reg;
-  assign start_data  = start_data_reg;
+  assign start_valid     = start_valid_reg;
+  assign start_data      = start_data_reg;
 
   // Refusals and drops are flagged in the cycle of their judgement, as the
   // flags of that count. A refused software start can give both reasons.

@@ -24,6 +24,7 @@ module sacq_trk_regs (
     output wire              sw_start,
     output wire [       3:0] sw_start_channel,
     output wire [       9:0] sw_start_g2,
+    output wire              sw_start_no_bits,
     output wire [      63:0] sw_start_sample,
     output wire [      31:0] sw_start_code,
     output wire [      31:0] sw_start_carrier,
@@ -487,6 +488,7 @@ module sacq_trk_regs (
   assign sw_start = sw_start_reg;
   assign sw_start_channel = sw_channel_reg;
   assign sw_start_g2 = start_g2_reg[G2_W-1:0];
+  assign sw_start_no_bits = start_g2_reg[START_G2_NO_BITS_BIT];
   assign sw_start_sample = {start_sample_hi_reg, start_sample_lo_reg};
   assign sw_start_code = start_code_reg;
   assign sw_start_carrier = start_carrier_reg;
