@@ -55,6 +55,7 @@ module sacq_trk_bridge (
   wire fe_hold;
   wire fe_hold_seen;
   wire bus_hold;
+  wire hit_hold;
 
   sacq_reset_sync #(
       .STAGES(2)
@@ -73,7 +74,7 @@ module sacq_trk_bridge (
   );
 
   // Both terms assert asynchronously, so the bus half cannot miss a hold. The
-  // bus half stays held until it has seen this level low, which means the
+  // hit crossing stays held until it has seen this level low, which means the
   // front-end half has taken at least one reset edge.
   assign fe_hold = !(fe_rst_n && bus_reset_fe_n);
 
@@ -89,7 +90,8 @@ module sacq_trk_bridge (
   );
 
   wire fe_in_reset = !fe_reset_bus_n;
-  assign bus_hold = !(rst_n && fe_reset_bus_n) || fe_hold_seen;
+  assign bus_hold = !(rst_n && fe_reset_bus_n);
+  assign hit_hold = bus_hold || fe_hold_seen;
 
   // bus half, apb
   reg  [           1:0] apb_state_reg;
@@ -102,6 +104,7 @@ module sacq_trk_bridge (
   reg  [TRK_DATA_W-1:0] prdata_reg;
   reg                   pslverr_reg;
   wire [     LANES-1:0] ack_seen;
+  wire [     LANES-1:0] req_out;
 
   // front-end half, apb
   reg  [     LANES-1:0] ack_reg;
@@ -110,6 +113,7 @@ module sacq_trk_bridge (
   reg  [TRK_DATA_W-1:0] rdata_hold_reg;
   reg                   slverr_hold_reg;
   wire [     LANES-1:0] req_seen;
+  wire [     LANES-1:0] ack_out;
 
   sacq_sync #(
       .WIDTH      (LANES),
@@ -118,7 +122,7 @@ module sacq_trk_bridge (
   ) u_ack_sync (
       .clk  (clk),
       .rst_n(!bus_hold),
-      .d    (ack_reg),
+      .d    (ack_out),
       .q    (ack_seen)
   );
 
@@ -128,10 +132,15 @@ module sacq_trk_bridge (
       .RESET_VALUE({LANES{1'b0}})
   ) u_req_sync (
       .clk  (fe_clk),
-      .rst_n(!fe_hold),
-      .d    (req_reg),
+      .rst_n(fe_rst_n),
+      .d    (req_out),
       .q    (req_seen)
   );
+
+  // Each half drops its levels as soon as a reset asserts, and the level stays
+  // low until the register behind it has been cleared. Neither half then sees a
+  // stale request or acknowledge, and neither waits for the other after a reset.
+  assign req_out = req_reg & {LANES{!bus_hold}};
 
   wire access = s_apb_psel && s_apb_penable;
   wire lane_free = !bus_hold && !req_reg[bus_lane_reg] && !ack_seen[bus_lane_reg];
@@ -212,6 +221,8 @@ module sacq_trk_bridge (
   wire fe_live = !fe_hold;
   integer lane;
 
+  assign ack_out = ack_reg & {LANES{fe_live}};
+
   assign reg_req = fe_live && !pending_reg && req_seen[fe_lane_reg] && !ack_reg[fe_lane_reg];
 
   always @(posedge fe_clk) begin
@@ -266,7 +277,7 @@ module sacq_trk_bridge (
       .RESET_VALUE(1'b0)
   ) u_hit_ack_sync (
       .clk  (clk),
-      .rst_n(!bus_hold),
+      .rst_n(!hit_hold),
       .d    (hit_ack_reg),
       .q    (hit_ack_seen)
   );
@@ -283,11 +294,11 @@ module sacq_trk_bridge (
   );
 
   // the acknowledge is still seen high in the ready cycle, so the hit is not taken twice
-  wire hit_raise = s_hit_valid && !bus_hold && !hit_req_reg && !hit_ack_seen;
+  wire hit_raise = s_hit_valid && !hit_hold && !hit_req_reg && !hit_ack_seen;
   wire hit_answered = hit_req_reg && hit_ack_seen;
 
   always @(posedge clk) begin
-    if (bus_hold) begin
+    if (hit_hold) begin
       hit_req_reg   <= 1'b0;
       hit_ready_reg <= 1'b0;
     end else begin

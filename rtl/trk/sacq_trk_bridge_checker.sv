@@ -6,6 +6,7 @@ module sacq_trk_bridge_checker #(
     input wire             fe_clk,
     input wire             fe_in_reset,
     input wire             bus_hold,
+    input wire             hit_hold,
     input wire             fe_hold,
     input wire             s_apb_psel,
     input wire             s_apb_penable,
@@ -42,11 +43,13 @@ module sacq_trk_bridge_checker #(
   // The disable condition of a property is taken at current values, so a
   // property using $past stays off for one more edge after a hold ends.
   logic bus_hold_past;
+  logic hit_hold_past;
   logic fe_hold_past;
   logic rst_n_past;
 
   always @(posedge clk) begin
     bus_hold_past <= bus_hold;
+    hit_hold_past <= hit_hold;
     rst_n_past <= rst_n;
   end
 
@@ -55,6 +58,7 @@ module sacq_trk_bridge_checker #(
   end
 
   wire bus_off = bus_hold || bus_hold_past !== 1'b0;
+  wire hit_off = hit_hold || hit_hold_past !== 1'b0;
   wire fe_off = fe_hold || fe_hold_past !== 1'b0;
   wire reset_off = !rst_n || rst_n_past !== 1'b1;
 
@@ -160,15 +164,15 @@ module sacq_trk_bridge_checker #(
   else $error("s_hit_ready longer than one cycle");
 
   a_hit_req_rise :
-  assert property (@(posedge clk) disable iff (bus_off) $rose(hit_req) |-> !$past(hit_ack_seen))
+  assert property (@(posedge clk) disable iff (hit_off) $rose(hit_req) |-> !$past(hit_ack_seen))
   else $error("hit requested before its acknowledge fell");
 
   a_hit_req_fall :
-  assert property (@(posedge clk) disable iff (bus_off) $fell(hit_req) |-> $past(hit_ack_seen))
+  assert property (@(posedge clk) disable iff (hit_off) $fell(hit_req) |-> $past(hit_ack_seen))
   else $error("hit request lowered before its acknowledge");
 
   a_hit_held_stable :
-  assert property (@(posedge clk) disable iff (bus_off) hit_req && $past(hit_req) |-> $stable(hit_fields))
+  assert property (@(posedge clk) disable iff (hit_off) hit_req && $past(hit_req) |-> $stable(hit_fields))
   else $error("held hit changed while requested");
 
   a_hit_ack_rise :
@@ -203,6 +207,7 @@ bind sacq_trk_bridge sacq_trk_bridge_checker #(
     .fe_clk       (fe_clk),
     .fe_in_reset  (fe_in_reset),
     .bus_hold     (bus_hold),
+    .hit_hold     (hit_hold),
     .fe_hold      (fe_hold),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
