@@ -79,7 +79,7 @@ Accesses alternate between two request and acknowledge pairs (lanes 0 and 1), an
 
 The hit crossing has one request and acknowledge pair. The front-end half raises ``hit_valid`` when it sees the request and raises the acknowledge after ``hit_take``. The bus half pulses ``s_hit_ready`` in the cycle after it sees the acknowledge and lowers the request in the same edge.
 
-Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front-end hold is asserted while either the front-end reset or the front end's copy of the bus reset is asserted. The bus hold is asserted while the bus reset or the bus side's copy of the front-end reset is asserted, and also until the front-end hold has been seen low through a two-stage synchronizer, which is reset to the held state. A hold clears that half's requests, acknowledges, lane pointers and synchronizers.
+Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front-end hold is asserted while either the front-end reset or the front end's copy of the bus reset is asserted, and the bus hold while the bus reset or the bus side's copy of the front-end reset is asserted. Every term asserts asynchronously. A hold clears that half's requests or acknowledges and its lane pointer, and each half gates the levels it sends with its own hold, so a request or acknowledge falls as soon as any reset asserts and stays low until the register behind it has been cleared. Neither half can then see a stale level, and the APB crossing never waits for the other half to confirm a reset. The front end's request synchronizer is reset by the front-end reset only, so it samples the first request after a bus reset while the front-end half is still held. The hit crossing also waits, after its hold, until the front-end hold has been seen low through a two-stage synchronizer that is reset to the held state, because a hit offered again after a bus reset reloads the held fields.
 
 .. list-table::
    :header-rows: 1
@@ -91,11 +91,11 @@ Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front
    * - Access while the front end is in reset
      - ``PREADY`` and ``PSLVERR`` in the first cycle of the access phase. These two outputs are combinational from ``PSEL``, ``PENABLE`` and a reset flop
    * - First access after a front-end reset
-     - It waits without an error until the bus hold is released, two or three ``clk`` cycles after the front end's own release
+     - It raises its request as soon as the bus side's copy of the reset is released and waits without an error until the front-end half leaves its hold
    * - Bus reset during an access
      - The front-end half drops its acknowledges and ``hit_valid`` and returns to lane 0. An access or hit already passed to the registers or the handoff has acted
    * - First access after a bus reset
-     - It waits until the front-end half has been held and released, then proceeds normally
+     - Its request is sampled while the front-end half is still held, which ends two ``fe_clk`` edges after the bus reset pin rises, so it completes in the normal time
 
 ``hit_valid`` falls without ``hit_take`` only while the front-end half is held for a bus reset. The bus half can offer a new hit once it leaves its hold, and a hit kept across the reset could be taken with fields from both.
 
