@@ -473,7 +473,6 @@ void loss(const Options& options) {
          if (options.verbose)
            std::printf("loss prn %d: lock %.0f ms, loss reported %.0f ms after the switch-off\n", plan.satellite.prn,
                        log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample), delay);
-         (void)bench;
        });
   std::printf("loss: %d of %d lost before the switch-off\n", early, trials);
   report("loss: reported within 200 ms (%)", 100.0 * in_time / trials, "100", in_time == trials);
