@@ -392,6 +392,73 @@ void test_bit_fifo() {
   check(e.read(kBitData) == 0 && (e.read(kStatus) >> 16) == 0, "empty FIFO reads 0");
 }
 
+// measurement latches against sums of the committed steps over the samples since the start
+void test_measurement() {
+  Twelve twelve;
+  Driver& d = twelve.driver;
+  const StartEvent start = [&] {
+    d.to(twelve.start + 1);
+    return d.model.starts.at(0);
+  }();
+  uint64_t checked = 0;
+  int bad_nco = 0, bad_bits = 0;
+  bool synced_seen = false;
+  for (int tick = 0; tick < 24; ++tick) {
+    const uint64_t n = twelve.start + 2000 + static_cast<uint64_t>(tick) * 117000;
+    d.to(n - 1);
+    d.model.write(d.model.count(), kCtrl, 1);
+    d.to(n + 1);
+
+    // carrier and code positions by summing each committed step over its samples
+    uint64_t carrier_total = 0, code_total = start.code_frac, from = start.start_sample;
+    uint32_t carrier = start.carrier, code = start.code_step;
+    int64_t sync_period = -1;
+    int position = 0;
+    for (const CommitEvent& commit : d.model.commits) {
+      if (commit.channel != 0 || commit.sample > n) continue;
+      carrier_total += static_cast<uint64_t>(carrier) * (commit.sample - from);
+      code_total += static_cast<uint64_t>(code) * (commit.sample - from);
+      from = commit.sample;
+      carrier = commit.result.carrier;
+      code = commit.result.code;
+      if (commit.result.bit_sync && sync_period < 0) {
+        position = commit.result.bit_position;
+        int64_t period = 0;
+        for (const DumpEvent& dump : d.model.dumps) {
+          if (dump.channel != 0) continue;
+          if (dump.epoch + kUpdateLag == commit.sample) sync_period = period;
+          ++period;
+        }
+      }
+    }
+    carrier_total += static_cast<uint64_t>(carrier) * (n - from);
+    code_total += static_cast<uint64_t>(code) * (n - from);
+    const uint64_t chips = code_total >> 32;
+    const uint32_t epochs = static_cast<uint32_t>(chips / kCodeChips);
+    const bool nco = d.read(channel_address(0, kMeasPhase)) == static_cast<uint32_t>(carrier_total) &&
+                     d.read(channel_address(0, kMeasCycles)) == static_cast<uint32_t>(carrier_total >> 32) &&
+                     d.read(channel_address(0, kMeasCodeFrac)) == static_cast<uint32_t>(code_total) &&
+                     d.read(channel_address(0, kMeasChip)) == chips % kCodeChips &&
+                     d.read(channel_address(0, kMeasEpochs)) == epochs &&
+                     d.read(channel_address(0, kMeasCarrier)) == carrier;
+    if (!nco) ++bad_nco;
+
+    // bits started since the synchronizing dump, counted one period at a time
+    uint32_t expected_bits = 0;
+    if (sync_period >= 0) {
+      synced_seen = true;
+      uint32_t started = 0;
+      for (int64_t p = sync_period + 1; p <= epochs; ++p)
+        if (p % 20 == position) ++started;
+      expected_bits = static_cast<uint32_t>((epochs + 20 - position) % 20) | (started << 8);
+    }
+    if (d.read(channel_address(0, kMeasBits)) != expected_bits) ++bad_bits;
+    ++checked;
+  }
+  check(bad_nco == 0, "%.0f of %.0f ticks with latched oscillators off the summed steps", bad_nco, checked);
+  check(bad_bits == 0 && synced_seen, "%.0f of %.0f ticks with MEAS_BITS off the period count", bad_bits, checked);
+}
+
 // same-cycle rules of starts, stops and ticks
 void test_same_cycle() {
   const std::vector<uint8_t> codes = noise_free(800.0, 10.25, 50.0, 300 * kMs);
@@ -686,6 +753,7 @@ int main() {
   test_handoff_arithmetic();
   test_correlation();
   test_bit_fifo();
+  test_measurement();
   test_same_cycle();
   test_hits();
   test_speed();
