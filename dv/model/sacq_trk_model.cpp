@@ -197,9 +197,12 @@ HitStart hit_start(uint64_t start_count, uint32_t code_phase, int doppler, uint6
 }
 
 // loop engine
-void Model::loop_seed(LoopState& state, uint32_t doppler_step) {
+void Model::loop_seed(LoopState& state, uint32_t doppler_step) { loop_seed(state, doppler_step, false); }
+
+void Model::loop_seed(LoopState& state, uint32_t doppler_step, bool no_bits) {
   state = LoopState{};
   state.w = static_cast<int64_t>(static_cast<int32_t>(doppler_step)) * (int64_t{1} << 24);
+  state.no_bits = no_bits;
 }
 
 Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEvent& dump) {
@@ -220,6 +223,10 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   int64_t fll_pair[2] = {wrap(state.ip_prev * ip + state.qp_prev * qp, 38),
                          wrap(state.ip_prev * qp - state.qp_prev * ip, 38)};
+  if (fll_pair[0] < 0) {
+    fll_pair[0] = -fll_pair[0];
+    fll_pair[1] = -fll_pair[1];
+  }
   scale(fll_pair, 2);
   const int64_t phi = vectoring(fll_pair[0], fll_pair[1]).angle;
 
@@ -258,7 +265,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   if (!was_track) {
     state.pull_ms = std::min<uint32_t>(state.pull_ms + 1, 65535);
-    state.lock_count = ok ? state.lock_count + 1 : 0;
+    state.lock_count = ok ? std::min<uint32_t>(state.lock_count + 1, 65535) : 0;
     if (state.lock_count >= at_least_one(gain_low(config.lock_time))) {
       state.track = true;
       state.lock_count = 0;
@@ -267,13 +274,16 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
       result.loss = true;
     }
   } else {
-    state.loss_count = bad ? state.loss_count + 1 : 0;
+    if (bad)
+      state.loss_count = std::min<uint32_t>(state.loss_count + 1, 65535);
+    else if (state.loss_count > 0)
+      --state.loss_count;
     if (state.loss_count >= at_least_one(gain_high(config.lock_time))) result.loss = true;
   }
 
   // bit synchronization
   const int m = dump.ms;
-  if (was_track && !was_synced) {
+  if (was_track && !was_synced && !state.no_bits) {
     if ((ip < 0) != (state.ip_prev < 0)) {
       if (state.histogram[m] < 255) ++state.histogram[m];
       const int h = state.histogram[m];
@@ -404,6 +414,11 @@ void Model::write(uint64_t n, uint32_t address, uint32_t data, bool strobe_ok, b
   if (write_.valid) throw std::logic_error("two writes in one cycle");
   bool error = !strobe_ok;
   if (strobe_ok && address == kChCmd && (data & 0xf) >= kChannels) error = true;
+
+  // the loop registers are refused while any channel is busy
+  bool busy = false;
+  for (int index = 0; index < kChannels; ++index) busy = busy || !channel_idle(index);
+  if (strobe_ok && busy && address >= kIfStep && address <= kCn0Cfg && (address & 3) == 0) error = true;
   if (slverr) *slverr = error;
   write_ = Write{true, address, data, strobe_ok && !error};
   write_count_ = n;
@@ -523,7 +538,7 @@ uint32_t Model::channel_read(int index, uint32_t offset) const {
     case kChStatus:
       return channel_status(index);
     case kChSource:
-      return ch.g2 | (ch.software ? 1u << 10 : 0) | (static_cast<uint32_t>(ch.seq) << 16) |
+      return ch.g2 | (ch.software ? 1u << 10 : 0) | (ch.no_bits ? 1u << 11 : 0) | (static_cast<uint32_t>(ch.seq) << 16) |
              (static_cast<uint32_t>(ch.prn) << 24);
     case kChStartLo:
       return static_cast<uint32_t>(ch.start_sample);
@@ -599,6 +614,7 @@ void Model::cycle(uint8_t code) {
     ch.start_sample = start.start_sample;
     ch.g2 = start.g2;
     ch.software = start.software;
+    ch.no_bits = start.no_bits;
     ch.prn = it->prn;
     ch.seq = it->seq;
     ch.f0 = start.code_frac;
@@ -609,7 +625,7 @@ void Model::cycle(uint8_t code) {
     ch.track = ch.phase_lock = ch.bit_sync = false;
     ch.position = ch.cn0 = 0;
     ch.pending = Pending{};
-    loop_seed(ch.loop, start.doppler_step);
+    loop_seed(ch.loop, start.doppler_step, start.no_bits);
     const std::array<int8_t, kCodeChips> chips = code_from_g2(start.g2);
     ch.replica[0] = chips[kCodeChips - 1];
     std::copy(chips.begin(), chips.end(), ch.replica.begin() + 1);
@@ -700,6 +716,7 @@ void Model::software_start(uint64_t n, int index) {
   start.code_step = kCodeNominal + static_cast<uint32_t>(aid(start.doppler_step));
   start.g2 = static_cast<uint16_t>(start_g2_ & 0x3ff);
   start.software = true;
+  start.no_bits = (start_g2_ >> 16) & 1;
   issues_.push_back(issue);
 }
 
@@ -735,6 +752,7 @@ void Model::take_hit(uint64_t n, const Hit& hit) {
   start.doppler_step = plan.doppler_step;
   start.g2 = static_cast<uint16_t>(g2);
   start.software = false;
+  start.no_bits = hit.prn >= 120 && hit.prn <= 158;
   issues_.push_back(issue);
 }
 
@@ -829,7 +847,7 @@ void Model::apply_write(uint64_t n, const Write& write) {
       fifo_drops_ = 0;
       break;
     case kStartG2:
-      start_g2_ = data & 0x3ff;
+      start_g2_ = data & 0x103ff;
       break;
     case kStartSampleLo:
       start_sample_ = (start_sample_ & ~uint64_t{0xffffffff}) | data;

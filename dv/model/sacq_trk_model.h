@@ -26,11 +26,11 @@ constexpr int64_t kLog2Db = 197283;
 // register reset values
 constexpr uint32_t kIfStepReset = 0x40000000u;
 constexpr uint32_t kPllPullInReset = 0xD22E2904u;
-constexpr uint32_t kPllTrackReset = 0x5D6A1B58u;
+constexpr uint32_t kPllTrackReset = 0x91F4222Eu;
 constexpr uint32_t kFllGainReset = 0x00002900u;
 constexpr uint32_t kDllGainReset = 0x041A0833u;
-constexpr uint32_t kLockCfgReset = 0x00053373u;
-constexpr uint32_t kLockTimeReset = 0x00640032u;
+constexpr uint32_t kLockCfgReset = 0x00043373u;
+constexpr uint32_t kLockTimeReset = 0x003C0032u;
 constexpr uint32_t kPullInCfgReset = 0x000805DCu;
 constexpr uint32_t kCn0CfgReset = 0x00000007u;
 constexpr uint32_t kHitAgeReset = 8184000u;
@@ -176,6 +176,7 @@ struct StartEvent {
   uint32_t code_frac, carrier, code_step, doppler_step;
   uint16_t g2;
   bool software;
+  bool no_bits;
 };
 
 
@@ -246,6 +247,7 @@ class Model {
   };
   struct LoopState;
   static void loop_seed(LoopState& state, uint32_t doppler_step);
+  static void loop_seed(LoopState& state, uint32_t doppler_step, bool no_bits);
   static Result loop_dump(LoopState& state, const LoopConfig& config, const DumpEvent& dump);
 
   // samples in bulk, the same as sample() on each
@@ -354,6 +356,7 @@ struct Model::LoopState {
   std::array<uint8_t, 20> histogram{};
   int best = 0, best_count = 0, second = 0;
   bool synced = false;
+  bool no_bits = false;
   bool bit_active = false;
   int32_t bit_sum = 0;
   uint16_t bit_index = 0;
@@ -376,7 +379,7 @@ struct Model::Channel {
   // start values and source
   uint64_t start_sample = 0, end_sample = 0, idle_at = 0;
   uint16_t g2 = 0;
-  bool software = false;
+  bool software = false, no_bits = false;
   uint8_t prn = 0, seq = 0;
   uint32_t f0 = 0, c0 = 0, r0 = 0;
 

@@ -21,6 +21,12 @@ int trk_loop_seed(int channel, unsigned doppler_step) {
   return 0;
 }
 
+int trk_loop_seed_no_bits(int channel, unsigned doppler_step, int no_bits) {
+  if (!channel_ok(channel)) return -1;
+  Model::loop_seed(states[channel], doppler_step, no_bits != 0);
+  return 0;
+}
+
 int trk_loop_dump(int channel, unsigned if_step, unsigned pll_pull_in, unsigned pll_track, unsigned fll_gain,
                   unsigned dll_gain, unsigned lock_cfg, unsigned lock_time, unsigned pull_in_cfg, unsigned cn0_cfg,
                   int generation, int ms, int ie, int qe, int ip, int qp, int il, int ql, unsigned* carrier,

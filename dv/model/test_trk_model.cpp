@@ -508,6 +508,27 @@ void test_same_cycle() {
     check(d.read(kStatus) & 1, "channel 0 busy after the hit's start");
   }
 
+  // loop registers are refused while a channel is busy
+  {
+    Driver d(codes);
+    bool error = true;
+    d.model.write(d.model.count(), kPllTrack, 0x12345678, true, &error);
+    d.to(d.model.count() + 2);
+    check(!error && d.read(kPllTrack) == 0x12345678, "a loop register write while every channel is idle");
+    d.write(kStartSampleLo, 30000);
+    d.write(kChCmd, 0x100);
+    d.to(d.model.count() + 2);
+    for (uint32_t address = kIfStep; address <= kCn0Cfg; address += 4) {
+      const uint32_t before = d.read(address);
+      d.model.write(d.model.count(), address, ~before, true, &error);
+      d.to(d.model.count() + 2);
+      check(error && d.read(address) == before, "loop register %x written while a channel is busy", address);
+    }
+    d.model.write(d.model.count(), kHitAge, 1234, true, &error);
+    d.to(d.model.count() + 2);
+    check(!error && d.read(kHitAge) == 1234, "HIT_AGE written while a channel is busy");
+  }
+
   // a start at the margin and one sample late
   {
     Driver d(codes);
@@ -656,6 +677,25 @@ void test_hits() {
     fields = fields && d.read(channel_address(k, kChStartLo)) == static_cast<uint32_t>(start.start_sample);
   }
   check(fields, "hit starts carry the PRN's G2 state, the carrier step and the start sample");
+
+  // SBAS hits and software starts with NO_BITS start without data bits
+  Driver sbas(noise_free(500.0, 3.0, 50.0, 4 * kMs));
+  sbas.to(100000);
+  sbas.model.hit(sbas.model.count(), Hit{133, 1, 0, 0, sbas.model.count() - 10});
+  sbas.to(sbas.model.count() + 100);
+  sbas.model.hit(sbas.model.count(), Hit{32, 2, 0, 0, sbas.model.count() - 10});
+  sbas.to(sbas.model.count() + 100);
+  sbas.write(kStartG2, 0x10000 | 0x155);
+  sbas.write(kStartSampleLo, static_cast<uint32_t>(sbas.model.count() + 20000));
+  sbas.write(kChCmd, 0x102);
+  sbas.to(sbas.model.count() + 10);
+  check(sbas.model.starts.size() == 3 && sbas.model.starts[0].no_bits && !sbas.model.starts[1].no_bits &&
+            sbas.model.starts[2].no_bits,
+        "no-bits flags of an SBAS hit, a GPS hit and a software start");
+  check(((sbas.read(channel_address(0, kChSource)) >> 11) & 1) && !((sbas.read(channel_address(1, kChSource)) >> 11) & 1) &&
+            sbas.read(channel_address(2, kChSource)) == (0x155u | (1u << 10) | (1u << 11)),
+        "CH_SOURCE NO_BITS");
+  check(sbas.read(kStartG2) == 0x10155, "START_G2 keeps NO_BITS");
 }
 
 // the DPI loop functions against the model's dumps of a tracked noisy signal, channel by channel
@@ -718,6 +758,23 @@ void test_dpi() {
   check(dumps > 1500 && tracked > 500 && bits > 10, "dpi run too short: %.0f dumps %.0f in track %.0f bits", dumps, tracked, bits);
   check(mismatches == 0, "%.0f DPI loop results differ from the model", mismatches);
   check(trk_loop_seed(12, 0) < 0, "a channel out of range is refused");
+
+  // a loop seeded without data bits never synchronizes on the same dumps
+  Model::LoopState plain, quiet;
+  Model::loop_seed(plain, doppler_steps[0]);
+  Model::loop_seed(quiet, doppler_steps[0], true);
+  const Model::LoopConfig loop{kIfStepReset, kPllPullInReset, kPllTrackReset, kFllGainReset, kDllGainReset,
+                               kLockCfgReset, 0x00640014, 0x000205DC, 0xFFF00004};
+  int plain_bits = 0, quiet_bits = 0, quiet_sync = 0;
+  for (const DumpEvent& dump : d.model.dumps) {
+    if (dump.channel != 0) continue;
+    plain_bits += Model::loop_dump(plain, loop, dump).bit_valid;
+    const Result result = Model::loop_dump(quiet, loop, dump);
+    quiet_bits += result.bit_valid;
+    quiet_sync += result.bit_sync;
+  }
+  check(plain_bits > 0 && quiet_bits == 0 && quiet_sync == 0, "a loop without data bits gave %.0f bits (%.0f with bits)",
+        quiet_bits, plain_bits);
   check(trk_vector_angle(100, 100) == vectoring(100, 100).angle && trk_divide(-3, 7) == divide(-3, 7), "DPI steps");
 }
 
@@ -729,6 +786,7 @@ void test_speed() {
   Driver d(codes);
   d.write(kStartSampleLo, 20000);
   d.write(kPullInCfg, 0x0008FFFF);
+  d.write(kLockTime, 0xFFFFFFFF);
   for (int channel = 0; channel < kChannels; ++channel) {
     d.write(kStartG2, static_cast<uint32_t>(prn_g2_state(channel + 1)));
     d.write(kChCmd, 0x100 | channel);
