@@ -32,6 +32,7 @@ constexpr std::pair<uint32_t, uint32_t> kChosenDefaults[] = {
     {kFllGain, 0x00001000u},
     {kLockCfg, 0x00044458u},
     {kLockTime, 0x0028001Eu},
+    {kPullInCfg, 0x00080BB8u},
     {kCn0Cfg, 0x01400007u},
 };
 
@@ -455,28 +456,34 @@ void cn0(const Options& options) {
 
 void loss(const Options& options) {
   const int trials = options.count ? options.count : 24;
-  int in_time = 0, early = 0;
-  double worst = 0.0;
-  runs(options, trials, 2000 * kMs,
-       [](Random& random, int index) {
-         Plan plan;
-         plan.satellite = satellite(random, kPrns[index], 35.0);
-         plan.satellite.off_sample = kHitFirst + (1200 + 37 * index) * kMs;
-         return plan;
-       },
-       [&](Bench& bench, int index, const Plan& plan) {
-         const ChannelLog& log = bench.logs()[index];
-         const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, plan.satellite.off_sample);
-         if (log.lock_sample >= 0 && delay >= 0.0 && delay <= 200.0) ++in_time;
-         if (delay < 0.0) ++early;
-         worst = std::max(worst, delay);
-         if (options.verbose)
-           std::printf("loss prn %d: lock %.0f ms, loss reported %.0f ms after the switch-off\n", plan.satellite.prn,
-                       log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample), delay);
-       });
-  std::printf("loss: %d of %d lost before the switch-off\n", early, trials);
-  report("loss: reported within 200 ms (%)", 100.0 * in_time / trials, "100", in_time == trials);
-  report("loss: slowest report (ms)", worst, "<= 200", worst <= 200.0);
+  for (const double level : {35.0, 45.0}) {
+    Options level_options = options;
+    level_options.seed = options.seed + (level > 40.0 ? 100 : 0);
+    int in_time = 0, early = 0;
+    double worst = 0.0;
+    runs(level_options, trials, 2000 * kMs,
+         [&](Random& random, int index) {
+           Plan plan;
+           plan.satellite = satellite(random, kPrns[index], level);
+           plan.satellite.off_sample = kHitFirst + (1200 + 37 * index) * kMs;
+           return plan;
+         },
+         [&](Bench& bench, int index, const Plan& plan) {
+           const ChannelLog& log = bench.logs()[index];
+           const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, plan.satellite.off_sample);
+           if (log.lock_sample >= 0 && delay >= 0.0 && delay <= 200.0) ++in_time;
+           if (delay < 0.0) ++early;
+           worst = std::max(worst, delay);
+           if (options.verbose)
+             std::printf("loss %.0f dB-Hz prn %d: lock %.0f ms, loss reported %.0f ms after the switch-off\n", level,
+                         plan.satellite.prn, log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
+                         delay);
+         });
+    const std::string name = "loss " + std::to_string(static_cast<int>(level)) + " dB-Hz: ";
+    std::printf("%s%d of %d lost before the switch-off\n", name.c_str(), early, trials);
+    report(name + "reported within 200 ms (%)", 100.0 * in_time / trials, "100", in_time == trials);
+    report(name + "slowest report (ms)", worst, "<= 200", worst <= 200.0);
+  }
 }
 
 uint32_t parse_number(const char* text) { return static_cast<uint32_t>(std::strtoul(text, nullptr, 0)); }
