@@ -27,10 +27,9 @@ constexpr int kPrns[kChannels] = {1, 3, 6, 9, 12, 14, 17, 19, 22, 25, 28, 31};
 
 // defaults chosen on seeds 70,000 to 79,999 in place of the reset values, applied before any --reg
 constexpr std::pair<uint32_t, uint32_t> kChosenDefaults[] = {
-    {kPllPullIn, 0xFFFF7F1Au},
-    {kPllTrack, 0xFFFF7F1Au},
-    {kFllGain, 0x00001000u},
-    {kLockCfg, 0x00044458u},
+    {kPllPullIn, 0xFFFF5F53u},
+    {kPllTrack, 0xFFFF5F53u},
+    {kLockCfg, 0x00044450u},
     {kLockTime, 0x0028001Eu},
     {kPullInCfg, 0x00080BB8u},
     {kCn0Cfg, 0x01400007u},
