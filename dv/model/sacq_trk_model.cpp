@@ -197,10 +197,12 @@ HitStart hit_start(uint64_t start_count, uint32_t code_phase, int doppler, uint6
 }
 
 // loop engine
+void Model::loop_seed(LoopState& state, uint32_t doppler_step) { loop_seed(state, doppler_step, false); }
+
 void Model::loop_seed(LoopState& state, uint32_t doppler_step, bool no_bits) {
   state = LoopState{};
-  state.no_bits = no_bits;
   state.w = static_cast<int64_t>(static_cast<int32_t>(doppler_step)) * (int64_t{1} << 24);
+  state.no_bits = no_bits;
 }
 
 Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEvent& dump) {
@@ -413,11 +415,10 @@ void Model::write(uint64_t n, uint32_t address, uint32_t data, bool strobe_ok, b
   bool error = !strobe_ok;
   if (strobe_ok && address == kChCmd && (data & 0xf) >= kChannels) error = true;
 
-  // the loop registers are fixed while any channel is busy
-  const bool loop_register = address >= kIfStep && address <= kCn0Cfg;
+  // the loop registers are refused while any channel is busy
   bool busy = false;
   for (int index = 0; index < kChannels; ++index) busy = busy || !channel_idle(index);
-  if (strobe_ok && loop_register && busy) error = true;
+  if (strobe_ok && busy && address >= kIfStep && address <= kCn0Cfg && (address & 3) == 0) error = true;
   if (slverr) *slverr = error;
   write_ = Write{true, address, data, strobe_ok && !error};
   write_count_ = n;

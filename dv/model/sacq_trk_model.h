@@ -246,7 +246,8 @@ class Model {
     uint32_t if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time, pull_in_cfg, cn0_cfg;
   };
   struct LoopState;
-  static void loop_seed(LoopState& state, uint32_t doppler_step, bool no_bits = false);
+  static void loop_seed(LoopState& state, uint32_t doppler_step);
+  static void loop_seed(LoopState& state, uint32_t doppler_step, bool no_bits);
   static Result loop_dump(LoopState& state, const LoopConfig& config, const DumpEvent& dump);
 
   // samples in bulk, the same as sample() on each
@@ -367,7 +368,6 @@ struct Model::LoopState {
 struct Model::Channel {
   ChannelState state = kIdleState;
   bool reserved = false;
-  bool no_bits = false;
   int generation = 0;
   bool overrun = false;
 
@@ -379,7 +379,7 @@ struct Model::Channel {
   // start values and source
   uint64_t start_sample = 0, end_sample = 0, idle_at = 0;
   uint16_t g2 = 0;
-  bool software = false;
+  bool software = false, no_bits = false;
   uint8_t prn = 0, seq = 0;
   uint32_t f0 = 0, c0 = 0, r0 = 0;
 
