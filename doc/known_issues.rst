@@ -19,7 +19,6 @@ name marks that test as an expected failure of ``make test``.
 - The hold checkers of the gated units sample on each unit's own gated clock, so a change of an input while that clock is stopped is seen only at the unit's next edge. The RAM checker skips the first edge after power-up, which the users' access registers need to leave their power-up state.
 - The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
-- ``test:random_large_s3``: its first core reset is a pulse of two ``clk`` cycles with a job in flight (cycle 289,780), and at the release the idle checkers of the transform, the spectrum unit and the detector of both lanes report that the lane RAM sleep moved within the wake-up time while the unit clock was stopped. The reset sets the lane sleep inputs and clears the power controller's settling counters, so after this change of sleep the units get fewer enabled edges than the RAMs' wake-up time of four. Every record, row result, frame and hit of the run matches the model, and the core resets of six and seven cycles later in the run pass. The testbench's fifth read per record moved the random traffic of this test onto that reset. Whether the RAM wrappers then hold a wrong state or the checker needs an allowance after a reset was not settled.
 - The random tests retire 63, 61 and 70 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 60, 54 and 63 are normal results (95%, 89% and 90%), 2, 7 and 7 are aborted and 1, 0 and 0 are capture errors (``make test``). ``random_s2`` and ``random_large_s3`` retire no capture-error record and have no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.
 - Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``.
 - A clean clone of the continuous-integration run (``.ci/run``) took 12 min 43 s and 75 min of CPU time on an otherwise idle eight-core machine (``make lint`` 24 s, ``make elab`` 1 s, ``make test coverage`` 454 s, ``make formal`` 119 s, ``make mutants`` 162 s), and 15 min 38 s beside a layout run. An earlier version of the same run, held to two cores with ``taskset -c 0,1`` on a loaded machine, took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their four builds.

@@ -373,7 +373,7 @@ Operands are held steady while a unit is idle. The resampler keeps its samples a
 
 The capture gates its own halves. The front-end half clocks its packing and FIFO writes only while a capture is writing. The core half keeps the handshake, flags and the write-pointer synchronizer on the free clock and clocks the FIFO reads and bank writes in bursts, from a FIFO level of 24 words or when every remaining word of the capture is in the FIFO. Both halves are also clocked while either domain's reset holds the crossing.
 
-A RAM sleeps when none of its users needs it. The controller keeps a FIFO of the pushed jobs' M values and, per bank, a count of the jobs queued or in flight that need it. A snapshot bank is awake while the capture is filling it, a pending job needs it or a request waits for it. The code RAM is awake while a job is queued or running or an APB access needs it. The lane RAMs are awake while a job is queued or running, and spectrum banks above the largest pending M sleep. A job starts only when every lane reports ``awake``, because the transform takes its first frame without back-pressure.
+A RAM sleeps when none of its users needs it. The controller keeps a FIFO of the pushed jobs' M values and, per bank, a count of the jobs queued or in flight that need it. A snapshot bank is awake while the capture is filling it, a pending job needs it or a request waits for it. The code RAM is awake while a job is queued or running or an APB access needs it. The lane RAMs are awake while a job is queued or running, and spectrum banks above the largest pending M sleep. A job starts only when every lane reports ``awake``, because the transform takes its first frame without back-pressure. Each RAM wrapper counts its wake-up time in edges of its unit's gated clock, so the controller clocks the lane units for ``WAKE_CYCLES`` edges after every change of their sleep inputs. A core reset sets those inputs and can be shorter than the wake-up time, so the count starts in reset and runs on after the release.
 
 Memories
 --------

@@ -240,7 +240,9 @@ module sacq_power #(
   // lane RAMs and their settling edges
   // The RAM wrappers of a gated unit count their wake-up delay in gated
   // edges, so the unit is clocked for WAKE_CYCLES edges after every change
-  // of its sleep inputs. The wrapper then reports the true state.
+  // of its sleep inputs. The wrapper then reports the true state. A reset
+  // also moves the sleep inputs and can be shorter than the wake-up time,
+  // so the counters load the full count in reset and run on after the release.
   reg [LANES-1:0] transform_sleep_reg;
   reg [LANES-1:0] spectrum_sleep_reg;
   reg [SETTLE_W-1:0] transform_settle_reg[0:LANES-1];
@@ -269,9 +271,7 @@ module sacq_power #(
       end
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          transform_settle_reg[lane] <= {SETTLE_W{1'b0}};
-        end else if (transform_change) begin
+        if (!rst_n || transform_change) begin
           transform_settle_reg[lane] <= SETTLE_CYCLES;
         end else if (transform_settling[lane]) begin
           transform_settle_reg[lane] <= transform_settle_reg[lane] - 1'b1;
@@ -279,9 +279,7 @@ module sacq_power #(
       end
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          spectrum_settle_reg[lane] <= {SETTLE_W{1'b0}};
-        end else if (spectrum_change) begin
+        if (!rst_n || spectrum_change) begin
           spectrum_settle_reg[lane] <= SETTLE_CYCLES;
         end else if (spectrum_settling[lane]) begin
           spectrum_settle_reg[lane] <= spectrum_settle_reg[lane] - 1'b1;

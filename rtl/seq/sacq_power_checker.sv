@@ -133,25 +133,22 @@ module sacq_power_checker #(
   end
 
   // settling edges after a lane's sleep inputs change
+  // The counts run on through a core reset, because a reset moves the sleep
+  // inputs and can end before the RAMs have seen WAKE_CYCLES edges.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_settle
     int transform_left;
     int spectrum_left;
 
     always @(posedge clk) begin
-      if (!rst_n) begin
-        transform_left <= 0;
-        spectrum_left  <= 0;
-      end else begin
-        if ($changed(transform_sleep[lane])) begin
-          transform_left <= WAKE_CYCLES - 1;
-        end else if (transform_left > 0) begin
-          transform_left <= transform_left - 1;
-        end
-        if ($changed(spectrum_sleep[lane]) || $changed(spectrum_bank_enable)) begin
-          spectrum_left <= WAKE_CYCLES - 1;
-        end else if (spectrum_left > 0) begin
-          spectrum_left <= spectrum_left - 1;
-        end
+      if ($changed(transform_sleep[lane])) begin
+        transform_left <= WAKE_CYCLES - 1;
+      end else if (transform_left > 0) begin
+        transform_left <= transform_left - 1;
+      end
+      if ($changed(spectrum_sleep[lane]) || $changed(spectrum_bank_enable)) begin
+        spectrum_left <= WAKE_CYCLES - 1;
+      end else if (spectrum_left > 0) begin
+        spectrum_left <= spectrum_left - 1;
       end
     end
   end
