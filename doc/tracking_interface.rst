@@ -230,12 +230,12 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x018
      - ``PLL_PULL_IN``
      - RW
-     - 0xD22E_2904
+     - 0xFFFF_5F53
      - [15:0] ``K1``, [31:16] ``K2`` in pull-in
    * - 0x01C
      - ``PLL_TRACK``
      - RW
-     - 0x91F4_222E
+     - 0xFFFF_5F53
      - [15:0] ``K1``, [31:16] ``K2`` in track
    * - 0x020
      - ``FLL_GAIN``
@@ -250,22 +250,22 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x028
      - ``LOCK_CFG``
      - RW
-     - 0x0004_3373
+     - 0x0004_4450
      - [7:0] ``LOCK_THRESHOLD``, [15:8] ``LOSS_THRESHOLD``, [19:16] ``LOCK_SHIFT``
    * - 0x02C
      - ``LOCK_TIME``
      - RW
-     - 0x003C_0032
+     - 0x0028_001E
      - [15:0] ``LOCK_TIME``, [31:16] ``LOSS_TIME``, in milliseconds (dumps)
    * - 0x030
      - ``PULL_IN_CFG``
      - RW
-     - 0x0008_05DC
+     - 0x0008_0BB8
      - [15:0] ``PULL_IN_TIME`` in milliseconds, [23:16] ``BITSYNC_MARGIN``
    * - 0x034
      - ``CN0_CFG``
      - RW
-     - 0x0000_0007
+     - 0x0140_0007
      - [3:0] ``CN0_LOG``, [31:16] ``CN0_OFFSET`` (signed, 1/256 dB)
    * - 0x038
      - ``HIT_AGE``
@@ -508,7 +508,7 @@ The gains are those of the mode that the channel had before this dump (``PLL_PUL
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
 - ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
 
-``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset gains come from a second-order PLL of 15 Hz (pull-in) and 12.5 Hz (track) noise bandwidth with a damping of 0.707 (``K1 = 2 zeta omega_n x 262.4``, ``K2 = omega_n^2 x 0.001 x 262.4 x 256``), a first-order FLL of 10 Hz in pull-in and none in track (``KF = 4 B x 262.4``) and a first-order DLL of 2 Hz and 1 Hz (``KD = 4 B x 2^32 / 16.368e6``).
+``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset values of the gains, the lock and loss settings, ``PULL_IN_TIME`` and ``CN0_OFFSET`` were chosen on the reference model over development seeds that no target run uses. A second-order PLL of noise bandwidth ``B`` and damping ``zeta`` has ``K1 = 2 zeta omega_n x 262.4`` and ``K2 = omega_n^2 x 0.001 x 262.4 x 256`` with ``omega_n = B / 0.53`` for ``zeta = 0.707``, a first-order FLL has ``KF = 4 B x 262.4`` and a first-order DLL ``KD = 4 B x 2^32 / 16.368e6``. The reset PLL gains put ``K2`` at its largest value (``omega_n`` about 31 rad/s) with ``zeta`` about 1.5 in both modes, the FLL has 10 Hz in pull-in and none in track, and the DLL 2 Hz and 1 Hz.
 
 Lock and loss
 ~~~~~~~~~~~~~

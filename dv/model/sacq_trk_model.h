@@ -25,14 +25,14 @@ constexpr int64_t kLog2Db = 197283;
 
 // register reset values
 constexpr uint32_t kIfStepReset = 0x40000000u;
-constexpr uint32_t kPllPullInReset = 0xD22E2904u;
-constexpr uint32_t kPllTrackReset = 0x91F4222Eu;
+constexpr uint32_t kPllPullInReset = 0xFFFF5F53u;
+constexpr uint32_t kPllTrackReset = 0xFFFF5F53u;
 constexpr uint32_t kFllGainReset = 0x00002900u;
 constexpr uint32_t kDllGainReset = 0x041A0833u;
-constexpr uint32_t kLockCfgReset = 0x00043373u;
-constexpr uint32_t kLockTimeReset = 0x003C0032u;
-constexpr uint32_t kPullInCfgReset = 0x000805DCu;
-constexpr uint32_t kCn0CfgReset = 0x00000007u;
+constexpr uint32_t kLockCfgReset = 0x00044450u;
+constexpr uint32_t kLockTimeReset = 0x0028001Eu;
+constexpr uint32_t kPullInCfgReset = 0x00080BB8u;
+constexpr uint32_t kCn0CfgReset = 0x01400007u;
 constexpr uint32_t kHitAgeReset = 8184000u;
 constexpr uint32_t kMeasPeriodReset = 1636800u;
 constexpr uint32_t kFifoCfgReset = 16u;

@@ -25,19 +25,8 @@ constexpr size_t kChunk = 32768;
 constexpr uint64_t kHitFirst = 400000;
 constexpr int kPrns[kChannels] = {1, 3, 6, 9, 12, 14, 17, 19, 22, 25, 28, 31};
 
-// defaults chosen on seeds 70,000 to 79,999 in place of the reset values, applied before any --reg
-constexpr std::pair<uint32_t, uint32_t> kChosenDefaults[] = {
-    {kPllPullIn, 0xFFFF5F53u},
-    {kPllTrack, 0xFFFF5F53u},
-    {kLockCfg, 0x00044450u},
-    {kLockTime, 0x0028001Eu},
-    {kPullInCfg, 0x00080BB8u},
-    {kCn0Cfg, 0x01400007u},
-};
-
 struct Options {
   std::string suite;
-  bool reset_values = false;
   int length_ms = 0;
   uint64_t seed = 80000;
   int count = 0;
@@ -111,8 +100,6 @@ class Bench {
   }
 
   void configure() {
-    if (!options_.reset_values)
-      for (const auto& entry : kChosenDefaults) write(entry.first, entry.second);
     for (const auto& entry : options_.registers) write(entry.first, entry.second);
   }
 
@@ -507,8 +494,6 @@ int main(int argc, char** argv) {
       options.registers.push_back({parse_number(text), parse_number(equals + 1)});
     } else if (arg == "--length-ms" && i + 1 < argc) {
       options.length_ms = std::atoi(argv[++i]);
-    } else if (arg == "--reset-values") {
-      options.reset_values = true;
     } else if (arg == "--check") {
       options.check = true;
     } else if (arg == "--verbose") {
@@ -538,7 +523,7 @@ int main(int argc, char** argv) {
     loss(options);
   else {
     std::fprintf(stderr, "usage: trk_trials {pullin,track30,track40,code35,bits,cn0,loss} [--seed N] [--count N] "
-                         "[--reg ADDRESS=VALUE] [--reset-values] [--check] [--verbose]\n");
+                         "[--reg ADDRESS=VALUE] [--check] [--verbose]\n");
     return 2;
   }
 

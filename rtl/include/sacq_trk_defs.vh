@@ -244,14 +244,14 @@ localparam integer SBAS_PRN_LAST = 158;
 
 // register reset values
 localparam [31:0] TRK_IF_STEP_RESET = 32'h4000_0000;
-localparam [31:0] PLL_PULL_IN_RESET = 32'hD22E_2904;
-localparam [31:0] PLL_TRACK_RESET = 32'h91F4_222E;
+localparam [31:0] PLL_PULL_IN_RESET = 32'hFFFF_5F53;
+localparam [31:0] PLL_TRACK_RESET = 32'hFFFF_5F53;
 localparam [31:0] FLL_GAIN_RESET = 32'h0000_2900;
 localparam [31:0] DLL_GAIN_RESET = 32'h041A_0833;
-localparam [31:0] LOCK_CFG_RESET = 32'h0004_3373;
-localparam [31:0] LOCK_TIME_RESET = 32'h003C_0032;
-localparam [31:0] PULL_IN_CFG_RESET = 32'h0008_05DC;
-localparam [31:0] CN0_CFG_RESET = 32'h0000_0007;
+localparam [31:0] LOCK_CFG_RESET = 32'h0004_4450;
+localparam [31:0] LOCK_TIME_RESET = 32'h0028_001E;
+localparam [31:0] PULL_IN_CFG_RESET = 32'h0008_0BB8;
+localparam [31:0] CN0_CFG_RESET = 32'h0140_0007;
 localparam [31:0] HIT_AGE_RESET = 32'd8184000;
 localparam [31:0] MEAS_PERIOD_RESET = 32'd1636800;
 localparam [31:0] FIFO_CFG_RESET = 32'd16;
