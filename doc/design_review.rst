@@ -137,3 +137,98 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - A two-entry row queue ahead of the list. A round brings at most two rows in 2,048 cycles or more.
      - ``dr01_large`` and ``large_m16`` (every record against the model)
+
+Tracking baseband
+-----------------
+
+The tracking plan was reviewed in the same way before its specification (TR-01 to TR-05), and the specification, with the design choices it makes beyond the plan, was reviewed once more before its RTL (TS-01 to TS-11). The loop figures of TS-01 to TS-03 came from a per-millisecond Gaussian model of the loop arithmetic, not from the reference model, and the targets are measured on the reference model by ``make tracking``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-01
+     - Channel 5 is stopped while its dump waits behind channels 0 to 4, and a hit reuses it for a new PRN at +2 kHz. The engine then writes the old satellite's state back and the new PRN never locks.
+     - high
+     - The engine is the only writer of the state RAM, starts and stops are engine requests served in order with dumps, a generation number travels with every dump and result, and a stopped channel is idle only ``UPDATE_LAG`` samples after the stop.
+     - ``trk_tr01_reuse``
+   * - TR-02
+     - All twelve epochs in one sample and a tick 1,800 samples later. Half the channels show their new values and half their old, and the transmit time of a channel that completed a bit is 20 ms early.
+     - high
+     - Every result commits at the epoch plus ``UPDATE_LAG``, bit entries enter by commit sample and then channel, and the channel counts its own epochs, milliseconds in the bit and bits.
+     - ``trk_tr02_tick``, ``trk_twelve_channels``
+   * - TR-03
+     - After a reset of one block alone the counters differ, a hit one day ahead stalls the handoff for 86.4 M cycles, and a software start in the past waits for the counter to wrap.
+     - high
+     - Both blocks share ``fe_clk`` and ``fe_rst_n``, a hit ahead of the count or older than ``HIT_AGE`` is dropped and counted, and a software start less than ``START_MARGIN`` ahead is refused.
+     - ``trk_hit_drops``, ``system_four_satellites``
+   * - TR-04
+     - The interrupt was synchronized on ``clk``, which may stop while channels run, so a full bit FIFO or a loss never raised it.
+     - high
+     - ``irq`` is a register in the ``fe_clk`` domain.
+     - ``trk_fifo_full``, ``trk_loss`` (``irq`` against the model in every cycle)
+   * - TR-05
+     - The front end is powered down with its reset held, and a status read holds ``PREADY`` low forever.
+     - medium
+     - While the bus side sees the front end in reset every access completes at once with ``PSLVERR``, and ``s_hit_ready`` stays low.
+     - ``trk_tr05_fe_reset_apb``
+   * - TS-01
+     - 40 dB-Hz with a 50 Hz/s Doppler rate. The 10 Hz track PLL leaves a 50 degree phase error, every dump reads out of lock and the channel is lost.
+     - high
+     - Track bandwidth raised to 12.5 Hz in the reset gains, and the defaults chosen on the model.
+     - ``make tracking`` (lock at 40 dB-Hz with 50 Hz/s)
+   * - TS-02
+     - A data bit change during pull-in. The four-quadrant FLL reads a half turn and kicks the frequency by 20 Hz, and the PLL slips.
+     - high
+     - The FLL pair is negated when the dot product is negative, so it ignores data bits, with a pull range of 250 Hz.
+     - ``trk_loop_unit``, ``model_trk_unit``, ``make tracking`` (pull-in)
+   * - TS-03
+     - The signal is removed. The loss count returned to 0 on every good dump, so the median time to loss was 202 ms at 35 dB-Hz and 272 ms at 45 dB-Hz.
+     - high
+     - The loss count decays by one on a good dump, the lock filter shift is 4 and ``LOSS_TIME`` is 60 at reset, and the target is stated at 35 and 45 dB-Hz.
+     - ``trk_loop_unit``, ``trk_loss``, ``make tracking`` (loss)
+   * - TS-04
+     - The first dump after a start has a zero previous prompt. ``vector(0, 0)`` summed every arctangent step and kicked the carrier by 11 Hz.
+     - medium
+     - A zero vector gives angle 0 and magnitude 0.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - TS-05
+     - A loop register is written while two channels' dumps wait. The engine's order decides which dump sees the new value, so the model cannot predict it.
+     - medium
+     - The loop registers can be written only while every channel is idle, and a write otherwise is refused with ``PSLVERR``.
+     - ``trk_random`` (loop register writes, refused while channels run), ``system_four_satellites``
+   * - TS-06
+     - A software start is judged one cycle before a hit is taken, and the hit reserves the same channel before it leaves idle.
+     - medium
+     - A channel stays reserved from its pick until it is no longer idle.
+     - ``model_trk_unit`` (the rule in the model). ``trk_random`` mixes software starts and hits against the model, but the one-cycle case is not directed
+   * - TS-07
+     - ``PULL_IN_TIME`` lowered below the running count, which never equals it again.
+     - low
+     - Every limit is a comparison with "at least", and the loop registers are fixed while channels run.
+     - ``trk_loop_unit`` (random limits)
+   * - TS-08
+     - SBAS sends 500 symbols/s, so the 20 ms bit synchronizer would declare a false position and fill the FIFO.
+     - low
+     - Hits of PRN 120 to 158, and software starts with ``NO_BITS``, start without data bits.
+     - ``trk_loop_unit`` (starts without data bits), ``model_trk_unit``
+   * - TS-09
+     - A write clears ``FIFO_DROPS`` in the cycle of a drop.
+     - low
+     - The increment wins, so the counter reads 1.
+     - Not directed. ``trk_fifo_full`` and ``trk_hit_drops`` clear the counters between drops and compare them with the model
+   * - TS-10
+     - A bus reset alone after the front end took a hit, with the source not reset, offers the hit again.
+     - low
+     - The specification states that an access or hit offered again acts again, and that the integration resets the APB master and the result port with ``rst_n``.
+     - None, an integration rule
+   * - TS-11
+     - A QZSS satellite tracked for more than 2^32 ms. The millisecond in the bit taken from the 32-bit epoch count jumps by 4 ms at the wrap.
+     - low
+     - The millisecond in the bit and ``m`` come from the channel's own modulo-20 counter.
+     - None, the wrap takes 49.7 days of simulation
