@@ -556,7 +556,7 @@ A hit taken by the block at count ``N`` (its acceptance) is checked in this orde
 
 A dropped hit sets its flag in ``FLAGS``, its counter in ``DROP_COUNTS`` and ``IRQ_STATUS.HIT_DROP``. Every hit is taken, dropped or not, so the acquisition engine's result port never stalls for long.
 
-A hit that passes reserves the lowest-numbered idle channel at ``N``. With ``S`` the start count, ``p`` the code phase and ``d`` the Doppler of the hit, the carrier step is ``C0 = (IF_STEP + 65,600 d) mod 2^32``. The hit's code epoch lies at sample ``S + p`` and recurs with the period ``16,368 x 2^32 - 11,155,759 d`` in units of 2^-32 sample (the code period at the Doppler ``250 d`` Hz, with 11,155,759 = 16,368 x 250 / 1,575.42e6 x 2^32 rounded). The epoch ``X`` (in 2^-32 sample) starts at ``(S + p) x 2^32`` and advances by one period at a time until ``X >= (N + START_MARGIN) x 2^32``. The start sample is ``T = ceil(X / 2^32)`` and the code fraction is ``F0 = ((T x 2^32 - X) x R0) >> 32``, the code advance from the epoch to that sample. The channel is started with ``T``, ``F0``, ``C0``, ``R0`` and the G2 initial state of the PRN, ``CH_SOURCE`` records the PRN and the hit's ``SEQ``, a PRN from 120 to 158 starts without data bits (see Bit synchronization), and the hit's ``s_hit_peak`` and ``s_hit_noise`` are not used. The stepping takes at most 1,100 cycles for any ``HIT_AGE``, during which the next hit waits with ``s_hit_ready`` low.
+A hit that passes reserves the lowest-numbered idle channel at ``N``. With ``S`` the start count, ``p`` the code phase and ``d`` the Doppler of the hit, the carrier step is ``C0 = (IF_STEP + 65,600 d) mod 2^32``. The hit's code epoch lies at sample ``S + p`` and recurs with the period ``16,368 x 2^32 - 11,155,759 d`` in units of 2^-32 sample (the code period at the Doppler ``250 d`` Hz, with 11,155,759 = 16,368 x 250 / 1,575.42e6 x 2^32 rounded). The epoch ``X`` (in 2^-32 sample) starts at ``(S + p) x 2^32`` and advances by one period at a time until ``X >= (N + START_MARGIN) x 2^32``. The start sample is ``T = ceil(X / 2^32)`` and the code fraction is ``F0 = ((T x 2^32 - X) x R0) >> 32``, the code advance from the epoch to that sample. The channel is started with ``T``, ``F0``, ``C0``, ``R0`` and the G2 initial state of the PRN, ``CH_SOURCE`` records the PRN and the hit's ``SEQ``, a PRN from 120 to 158 starts without data bits (see Bit synchronization), and the hit's ``s_hit_peak`` and ``s_hit_noise`` are not used. The stepping takes one cycle per period stepped, at most 1,100 cycles for any ``HIT_AGE``, during which the next hit waits with ``s_hit_ready`` low. With ``k`` periods stepped, the channel is starting from count ``N + k + 3``, and it counts as reserved until then.
 
 The G2 initial state of a PRN is the state of the G2 register after ``(1,023 - delay) mod 1,023`` shifts from all ones, read with stage 1 as bit 9, where the delays are
 
@@ -575,7 +575,7 @@ The G2 initial state of a PRN is the state of the G2 register after ``(1,023 - d
 Software starts and stops
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``CH_CMD`` write with ``START`` at count ``N`` starts channel ``CHANNEL`` with ``T = START_SAMPLE``, ``F0 = START_CODE``, ``C0 = START_CARRIER``, ``R0 = 2^28 + aid(C0 - IF_STEP)`` and ``START_G2``. It is refused, with nothing started, when the channel is not idle or is reserved (``FLAGS.START_BUSY``), or when ``T < N + START_MARGIN`` (``FLAGS.START_LATE``), and a refusal sets ``IRQ_STATUS.START_ERROR``. A write with ``STOP`` at count ``N`` stops a starting, armed or tracking channel: it processes no sample from count ``N`` on, ``CH_END`` takes ``N``, every dump not yet committed is discarded, and the channel is stopping until count ``N + UPDATE_LAG``, when it becomes idle. A stop of an idle or stopping channel has no effect. A write with both bits set acts as a stop alone.
+A ``CH_CMD`` write with ``START`` at count ``N`` starts channel ``CHANNEL`` with ``T = START_SAMPLE``, ``F0 = START_CODE``, ``C0 = START_CARRIER``, ``R0 = 2^28 + aid(C0 - IF_STEP)`` and ``START_G2``. It is refused, with nothing started, when the channel is not idle or is reserved (``FLAGS.START_BUSY``), or when ``T < N + START_MARGIN`` (``FLAGS.START_LATE``), and a refusal sets ``IRQ_STATUS.START_ERROR``. A start that is both gives both flags. An accepted start makes the channel starting from count ``N + 2``. A write with ``STOP`` at count ``N`` stops a starting, armed or tracking channel: it processes no sample from count ``N`` on, ``CH_END`` takes ``N``, every dump not yet committed is discarded, and the channel is stopping until count ``N + UPDATE_LAG``, when it becomes idle. A stop of an idle or stopping channel has no effect. A write with both bits set acts as a stop alone.
 
 Bit FIFO
 --------
