@@ -1,6 +1,6 @@
 # Stresa-ACQ
 
-Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS receiver. It captures a snapshot of 2-bit IF samples from the RF front end, searches a queue of codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the four best row peaks over 105 serial correlators each with code-Doppler compensation, and hands each hit to the tracking block. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and the testbench, and targets ASAP7 with the core clock at 360.096 MHz and the front-end clock at 16.368 MHz.
+Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS receiver. It captures a snapshot of 2-bit IF samples from the RF front end, searches a queue of codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the four best row peaks over 105 serial correlators each with code-Doppler compensation, and hands each hit to the tracking block. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). Its companion, the tracking baseband `sacq_trk`, takes those hits and keeps up to twelve satellites locked on the live samples with carrier, code and bit-sync loops. The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and the testbench, and targets ASAP7 with the core clock at 360.096 MHz and the front-end clock at 16.368 MHz.
 
 ```
  fe_clk | clk
@@ -17,6 +17,13 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
                                                               |                 |
                   sequencer: job start, frame order, candidates, handoff, fine control, retire
                   power controller: one clock gate per unit, RAM sleep
+                                                                        | result port
+ tracking baseband (sacq_trk), fe_clk but for its bus side              v hit port
+ APB, hit port -> bridge (request/acknowledge) -> registers, handoff (PRN table, start sample)
+ front end -> sample stage -> channel 0 .. 11 (carrier and code NCOs, G1/G2, E/P/L, 6 accumulators)
+                                 ^ results at epoch + 4,096     | dumps, starts, stops
+                                 +---- loop engine (CORDIC, multiplier, state RAM): PLL, FLL, DLL,
+                                       lock and loss, bit sync, data bits, C/N0
 ```
 
 ## Features
@@ -31,7 +38,17 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
 - One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them. RAM inputs and the data inputs of every gated unit hold their value between transfers, checked by bound assertions.
 - Two builds: `sacq_small` (4 ms snapshot, M up to 4, one transform lane, 32 code slots) and `sacq_large` (16 ms, M up to 16, two lanes, 64 code slots).
 
-The interface, registers and arithmetic are specified in `doc/interface.rst`, the units in `doc/microarchitecture.rst`, and the register header for software is `sw/sacq_regs.h`.
+The tracking baseband `sacq_trk` has these features:
+
+- Twelve channels, each with a 32-bit carrier NCO and the acquisition engine's 3-bit tables, a 32-bit code NCO at a nominal step of 2^28, a G1/G2 generator whose G2 initial state selects any GPS, SBAS or QZSS L1 C/A code, early, prompt and late replicas half a chip apart and six 18-bit accumulators dumped at every code epoch.
+- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in, a carrier-aided normalized early-minus-late DLL, phase lock and loss detectors, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps. Its per-channel state lives in one single-port RAM.
+- Results commit exactly 4,096 samples after the epoch they came from, so every value software sees depends on the samples alone, and a generation number per channel discards the results of a stopped channel.
+- A handoff that checks each hit's PRN and age, takes the lowest idle channel and steps the hit's code epoch to a start sample at the Doppler-scaled code period, and software starts and stops by register.
+- Measurement ticks that latch every channel's code phase, epoch and bit counts, carrier cycles and phase, with the tick's sample count.
+- APB and the hit port carried from the bus clock by request/acknowledge crossings, with an immediate `PSLVERR` while the front end is in reset, and an interrupt register on the front-end clock.
+- A clock gate per channel and for the loop engine, and a state RAM that sleeps while no channel runs.
+
+The acquisition engine's interface, registers and arithmetic are specified in `doc/interface.rst`, its units in `doc/microarchitecture.rst`, and its register header for software is `sw/sacq_regs.h`. The tracking baseband's are `doc/tracking_interface.rst`, `doc/tracking_microarchitecture.rst` and `sw/sacq_trk_regs.h`.
 
 ## Running
 
@@ -41,12 +58,13 @@ The test command is
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make elab` lets synthesis read both builds and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list`, with the Verilator testbenches built for coverage, and ends with a line `N passed, N failed`. `make coverage` merges the coverage data of those runs (it runs `make test` first), and `make formal` and `make mutants` follow, as described in `dv/coverage`, `dv/formal` and `dv/mutants`. The mutants run their tests on the four-state simulator. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the targets of the test command, with the time of each.
+`make lint` runs Verilator and slang on both builds and the tracking baseband, `make elab` lets synthesis read all three and refuse latches (outside the clock-gate wrapper), loops, undriven and multiply driven nets, and `make test` runs every test of `dv/tests.list`, with the Verilator testbenches built for coverage, and ends with a line `N passed, N failed`. `make coverage` merges the coverage data of those runs (it runs `make test` first), and `make formal` and `make mutants` follow, as described in `dv/coverage`, `dv/formal` and `dv/mutants`. The mutants run their tests on the four-state simulator. A failing test listed in `doc/known_issues.rst` is reported as a known failure and does not fail the run. The tools, their versions and the make include that holds their commands are described in `tools/README.rst`. `.ci/run` installs what is missing and runs the targets of the test command, with the time of each.
 
 | Target | What it does |
 | --- | --- |
 | `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
 | `make detection` | 200-trial detection and false-alarm runs on the reference model, and the detection bound with one fine candidate on the true cell |
+| `make tracking` | The tracking baseband's targets on its reference model: pull-in, tracking at 30 and 40 dB-Hz, code error, bit sync and bit errors, C/N0 and loss, 200 or 24 trials each on seeds 80,000 and up (outside CI) |
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
@@ -85,15 +103,32 @@ Each figure names the make target that measured it. The targets are the customer
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
 | Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
+The tracking baseband's own targets are those of its specification. Its statistics run on its bit-exact reference model, on seeds that did not choose the reset values, and its testbench checks the RTL against the same model.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Dumps of twelve channels with their epochs in one cycle, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,563 cycles | `make test TESTS=trk_loop_unit` |
+| Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 92.5% (185 of 200), median 219 ms | `make tracking` |
+| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 13 of 24 locked after the hit, none kept 10 s | `make tracking` |
+| Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 24 trials | every trial | 24 of 24 | `make tracking` |
+| RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0130 chip | `make tracking` |
+| Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 78.5% (157 of 200, none at a wrong millisecond) | `make tracking` |
+| Bit errors at 35 dB-Hz | none in 1,500 bits | none in 14,884 bits | `make tracking` |
+| C/N0 within 1 dB, 1 s mean, 30 to 45 dB-Hz, 192 channels | every channel | every tracking channel from 33 to 43 dB-Hz, 47 of 192 not tracking or outside 1 dB (worst 3.2 dB) | `make tracking` |
+| Loss reported within 200 ms of the switch-off, 24 trials at 35 / 45 dB-Hz | every trial | 18 of 24 (6 lost before the switch-off) / 24 of 24, slowest 160 ms | `make tracking` |
+| No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 17 of 24 | `make tracking` |
+| Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
+| Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
+
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
 
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | The RTL by unit, the shared include, the bound checkers, the behavioural RAM models for simulation and the file lists `sacq_small.f`, `sacq_large.f` and `checkers.f` |
+| `rtl/` | The RTL by unit (the tracking baseband in `rtl/trk/`), the shared includes, the bound checkers, the behavioural RAM models for simulation and the file lists `sacq_small.f`, `sacq_large.f`, `sacq_trk.f`, `checkers.f` and `trk_checkers.f` |
 | `dv/` | The signal harness, the reference model, the testbenches, the test cases and the test list |
 | `doc/` | Interface specification, microarchitecture, design review and known issues |
-| `sw/` | Register header |
+| `sw/` | Register headers |
 | `syn/` | Constraints and the place-and-route configuration |
 | `tools/` | The make include of the flow tools, the synthesis script and notes |
