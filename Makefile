@@ -15,6 +15,8 @@ TRK_CHECKER_LIST := rtl/trk_checkers.f
 checkers_of = $(if $(filter $(TRK_BUILDS),$(1)),$(TRK_CHECKER_LIST),$(CHECKER_LIST))
 WAIVERS := rtl/lint_waivers.vlt
 SDC := syn/constraints.sdc
+TRK_SDC := syn/constraints_trk.sdc
+sdc_of = $(if $(filter $(TRK_BUILDS),$(1)),$(TRK_SDC),$(SDC))
 
 BUILD_DIR := build
 NPROC := $(shell nproc)

@@ -77,7 +77,7 @@ On the front-end side the bridge drives the register port and the hit port below
 
 Accesses alternate between two request and acknowledge pairs (lanes 0 and 1), and both halves start at lane 0 after every hold. An access raises its lane's request once that lane's acknowledge is seen low, so the next access can start while the previous lane still returns to zero. The front-end half serves the lanes in turn. It issues ``reg_req`` when the expected lane's request is seen, loads ``reg_rdata`` and ``reg_slverr`` into held registers at ``reg_resp`` and raises that lane's acknowledge in the same edge. The bus half copies the held answer when it sees the acknowledge and asserts ``PREADY`` in the next cycle. An access therefore never waits for the previous one to return to zero, and back-to-back accesses meet the specification's completion bound.
 
-The hit crossing has one request and acknowledge pair. The front-end half raises ``hit_valid`` when it sees the request and raises the acknowledge after ``hit_take``. The bus half pulses ``s_hit_ready`` in the cycle after it sees the acknowledge and lowers the request in the same edge.
+The hit crossing has one request and acknowledge pair. The front-end half raises ``hit_valid`` when it sees the request, copies the held fields into registers of its own at the same edge, and raises the acknowledge after ``hit_take``. The copy keeps the handoff's checks and epoch arithmetic, which start from the fields in the take cycle, inside the front-end clock. The bus half pulses ``s_hit_ready`` in the cycle after it sees the acknowledge and lowers the request in the same edge.
 
 Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front-end hold is asserted while either the front-end reset or the front end's copy of the bus reset is asserted, and the bus hold while the bus reset or the bus side's copy of the front-end reset is asserted. Every term asserts asynchronously. A hold clears that half's requests or acknowledges and its lane pointer, and each half gates the levels it sends with its own hold, so a request or acknowledge falls as soon as any reset asserts and stays low until the register behind it has been cleared. Neither half can then see a stale level, and the APB crossing never waits for the other half to confirm a reset. The front end's request synchronizer is reset by the front-end reset only, so it samples the first request after a bus reset while the front-end half is still held. The hit crossing also waits, after its hold, until the front-end hold has been seen low through a two-stage synchronizer that is reset to the held state, because a hit offered again after a bus reset reloads the held fields.
 
@@ -99,7 +99,7 @@ Each half synchronizes the other's reset pin with ``sacq_reset_sync``. The front
 
 ``hit_valid`` falls without ``hit_take`` only while the front-end half is held for a bus reset. The bus half can offer a new hit once it leaves its hold, and a hit kept across the reset could be taken with fields from both.
 
-The held buses (``reg_*``, ``hit_*`` and the front end's held answer) change only while no request or acknowledge that covers them is seen by the other side, and they are stable at least two cycles of the receiving clock before they are used. Synthesis can treat the paths from these registers into the other clock as false paths, the same way as the synchronizer inputs.
+The held buses (``reg_*``, ``hit_*`` and the front end's held answer) change only while no request or acknowledge that covers them is seen by the other side, and they are stable at least two cycles of the receiving clock before they are used. The constraints bound these crossing paths by one bus period, which a plain register path meets, so no arithmetic sits on them.
 
 Registers
 ---------

@@ -322,23 +322,42 @@ module sacq_trk_bridge (
   // A hit that the handoff has not taken is withdrawn while the bus half is in
   // reset, because the bus half may offer another one once it is released.
   wire hit_copied = hit_valid_reg && hit_take;
+  wire hit_load = hit_req_seen && !hit_ack_reg && !hit_valid_reg;
 
   always @(posedge fe_clk) begin
     if (fe_hold) begin
       hit_valid_reg <= 1'b0;
       hit_ack_reg   <= 1'b0;
     end else begin
-      hit_valid_reg <= (hit_req_seen && !hit_ack_reg && !hit_valid_reg) ||
-          (hit_valid_reg && !hit_take);
-      hit_ack_reg <= hit_req_seen && (hit_ack_reg || hit_copied);
+      hit_valid_reg <= hit_load || (hit_valid_reg && !hit_take);
+      hit_ack_reg   <= hit_req_seen && (hit_ack_reg || hit_copied);
+    end
+  end
+
+  // The held fields are copied into the front-end half as the hit is raised
+  // there, so that only plain register paths cross and the handoff's
+  // arithmetic starts from front-end registers.
+  reg [ 7:0] hit_prn_reg;
+  reg [ 7:0] hit_seq_reg;
+  reg [13:0] hit_code_phase_reg;
+  reg [15:0] hit_doppler_reg;
+  reg [63:0] hit_start_count_reg;
+
+  always @(posedge fe_clk) begin
+    if (hit_load) begin
+      hit_prn_reg         <= prn_hold_reg;
+      hit_seq_reg         <= seq_hold_reg;
+      hit_code_phase_reg  <= code_phase_hold_reg;
+      hit_doppler_reg     <= doppler_hold_reg;
+      hit_start_count_reg <= start_count_hold_reg;
     end
   end
 
   assign hit_valid       = hit_valid_reg;
-  assign hit_prn         = prn_hold_reg;
-  assign hit_seq         = seq_hold_reg;
-  assign hit_code_phase  = code_phase_hold_reg;
-  assign hit_doppler     = doppler_hold_reg;
-  assign hit_start_count = start_count_hold_reg;
+  assign hit_prn         = hit_prn_reg;
+  assign hit_seq         = hit_seq_reg;
+  assign hit_code_phase  = hit_code_phase_reg;
+  assign hit_doppler     = hit_doppler_reg;
+  assign hit_start_count = hit_start_count_reg;
 
 endmodule
