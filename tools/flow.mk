@@ -63,7 +63,7 @@ define synth_run
 	@rm -rf $(3) && mkdir -p $(3)
 	@echo "synth: $(1) (log $(3)/synth.log)"
 	@status=0; $(GATESYN) --run-record $(3)/run.json tools/synth.tcl top=$(1) files=$(2) \
-		include=$(INCLUDE_DIR) sdc=$(SDC) out=$(3) threads=$(NPROC) \
+		include=$(INCLUDE_DIR) sdc=$(call sdc_of,$(1)) out=$(3) threads=$(NPROC) \
 		cell_libs="$(SYNTH_CELL_LIBS)" macro_libs="$(SYNTH_MACRO_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
 		> $(3)/synth.log 2>&1 || status=$$?; \
 	$(PYTHON) tools/check_run.py --step "synth $(1)" --status $$status --log $(3)/synth.log \
