@@ -31,6 +31,7 @@ module sacq_trk_bridge_checker #(
     input wire             s_hit_valid,
     input wire             s_hit_ready,
     input wire [    109:0] s_hit_fields,
+    input wire [    109:0] held_fields,
     input wire             hit_req,
     input wire             hit_ack_seen,
     input wire             hit_ack,
@@ -172,7 +173,7 @@ module sacq_trk_bridge_checker #(
   else $error("hit request lowered before its acknowledge");
 
   a_hit_held_stable :
-  assert property (@(posedge clk) disable iff (hit_off) hit_req && $past(hit_req) |-> $stable(hit_fields))
+  assert property (@(posedge clk) disable iff (hit_off) hit_req && $past(hit_req) |-> $stable(held_fields))
   else $error("held hit changed while requested");
 
   a_hit_ack_rise :
@@ -232,6 +233,7 @@ bind sacq_trk_bridge sacq_trk_bridge_checker #(
     .s_hit_valid  (s_hit_valid),
     .s_hit_ready  (s_hit_ready),
     .s_hit_fields ({s_hit_prn, s_hit_seq, s_hit_code_phase, s_hit_doppler, s_hit_start_count}),
+    .held_fields  ({prn_hold_reg, seq_hold_reg, code_phase_hold_reg, doppler_hold_reg, start_count_hold_reg}),
     .hit_req      (hit_req_reg),
     .hit_ack_seen (hit_ack_seen),
     .hit_ack      (hit_ack_reg),

@@ -200,21 +200,34 @@ module sacq_trk_regs (
   end
 
   // measurement ticks
-  reg  [COUNT_W-1:0] next_tick_reg;
-  reg  [       31:0] meas_tick_reg;
-  reg  [COUNT_W-1:0] meas_count_reg;
-  reg                meas_valid_reg;
+  reg [COUNT_W-1:0] next_tick_reg;
+  reg [31:0] meas_tick_reg;
+  reg [COUNT_W-1:0] meas_count_reg;
+  reg meas_valid_reg;
 
-  wire               period_write = write_done && (reg_addr == TRK_MEAS_PERIOD);
-  wire               periodic_tick = (meas_period_reg != 32'd0) && (count == next_tick_reg);
-  wire               tick = periodic_tick || meas_request_reg;
+  wire period_write = write_done && (reg_addr == TRK_MEAS_PERIOD);
+  reg period_written_reg;
+  wire               periodic_tick = (meas_period_reg != 32'd0) && (count == next_tick_reg) &&
+      !period_written_reg;
+  wire tick = periodic_tick || meas_request_reg;
 
-  // a period written at count n places the next tick at n + 1 + period
+  // A period written at count n places the next tick at n + 1 + period. The
+  // sum is formed one cycle later from the stored period, because the written
+  // data comes straight from the bus clock's held register, and no tick of
+  // the old schedule is taken in that cycle.
+  always @(posedge fe_clk) begin
+    if (!fe_rst_n) begin
+      period_written_reg <= 1'b0;
+    end else begin
+      period_written_reg <= period_write;
+    end
+  end
+
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin
       next_tick_reg <= {{(COUNT_W - 32) {1'b0}}, MEAS_PERIOD_RESET};
-    end else if (period_write) begin
-      next_tick_reg <= count + {{(COUNT_W - 32) {1'b0}}, reg_wdata} + 1'b1;
+    end else if (period_written_reg) begin
+      next_tick_reg <= count + {{(COUNT_W - 32) {1'b0}}, meas_period_reg};
     end else if (periodic_tick) begin
       next_tick_reg <= next_tick_reg + {{(COUNT_W - 32) {1'b0}}, meas_period_reg};
     end
