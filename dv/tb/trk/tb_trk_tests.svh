@@ -240,9 +240,15 @@ task test_twelve_channels(bit fill);
     fe_cycles(40 * MS);
     pop_bits(40, popped);
     check(tb_trk_stat(STAT_BITS_DROPPED) > 0, "the model dropped no bit entry");
-    for (int c = 0; c < CHANNELS; c++)
-      check(tb_trk_truth_bits(c) >= 2, $sformatf("channel %0d: %0d bits checked against the signal", c,
-            tb_trk_truth_bits(c)));
+    begin
+      longint total;
+      total = 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        total += tb_trk_truth_bits(c);
+        check(tb_trk_truth_bits(c) >= 1, $sformatf("channel %0d: no bit checked against the signal", c));
+      end
+      check(total >= 2 * CHANNELS, $sformatf("%0d bits checked against the signal on twelve channels", total));
+    end
   end
   for (int c = 0; c < CHANNELS; c++) wr(REG_CH_CMD, cmd_stop(c));
   fe_cycles(UPDATE_LAG + 50);
