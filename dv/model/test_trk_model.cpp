@@ -392,6 +392,73 @@ void test_bit_fifo() {
   check(e.read(kBitData) == 0 && (e.read(kStatus) >> 16) == 0, "empty FIFO reads 0");
 }
 
+// measurement latches against sums of the committed steps over the samples since the start
+void test_measurement() {
+  Twelve twelve;
+  Driver& d = twelve.driver;
+  const StartEvent start = [&] {
+    d.to(twelve.start + 1);
+    return d.model.starts.at(0);
+  }();
+  uint64_t checked = 0;
+  int bad_nco = 0, bad_bits = 0;
+  bool synced_seen = false;
+  for (int tick = 0; tick < 24; ++tick) {
+    const uint64_t n = twelve.start + 2000 + static_cast<uint64_t>(tick) * 117000;
+    d.to(n - 1);
+    d.model.write(d.model.count(), kCtrl, 1);
+    d.to(n + 1);
+
+    // carrier and code positions by summing each committed step over its samples
+    uint64_t carrier_total = 0, code_total = start.code_frac, from = start.start_sample;
+    uint32_t carrier = start.carrier, code = start.code_step;
+    int64_t sync_period = -1;
+    int position = 0;
+    for (const CommitEvent& commit : d.model.commits) {
+      if (commit.channel != 0 || commit.sample > n) continue;
+      carrier_total += static_cast<uint64_t>(carrier) * (commit.sample - from);
+      code_total += static_cast<uint64_t>(code) * (commit.sample - from);
+      from = commit.sample;
+      carrier = commit.result.carrier;
+      code = commit.result.code;
+      if (commit.result.bit_sync && sync_period < 0) {
+        position = commit.result.bit_position;
+        int64_t period = 0;
+        for (const DumpEvent& dump : d.model.dumps) {
+          if (dump.channel != 0) continue;
+          if (dump.epoch + kUpdateLag == commit.sample) sync_period = period;
+          ++period;
+        }
+      }
+    }
+    carrier_total += static_cast<uint64_t>(carrier) * (n - from);
+    code_total += static_cast<uint64_t>(code) * (n - from);
+    const uint64_t chips = code_total >> 32;
+    const uint32_t epochs = static_cast<uint32_t>(chips / kCodeChips);
+    const bool nco = d.read(channel_address(0, kMeasPhase)) == static_cast<uint32_t>(carrier_total) &&
+                     d.read(channel_address(0, kMeasCycles)) == static_cast<uint32_t>(carrier_total >> 32) &&
+                     d.read(channel_address(0, kMeasCodeFrac)) == static_cast<uint32_t>(code_total) &&
+                     d.read(channel_address(0, kMeasChip)) == chips % kCodeChips &&
+                     d.read(channel_address(0, kMeasEpochs)) == epochs &&
+                     d.read(channel_address(0, kMeasCarrier)) == carrier;
+    if (!nco) ++bad_nco;
+
+    // bits started since the synchronizing dump, counted one period at a time
+    uint32_t expected_bits = 0;
+    if (sync_period >= 0) {
+      synced_seen = true;
+      uint32_t started = 0;
+      for (int64_t p = sync_period + 1; p <= epochs; ++p)
+        if (p % 20 == position) ++started;
+      expected_bits = static_cast<uint32_t>((epochs + 20 - position) % 20) | (started << 8);
+    }
+    if (d.read(channel_address(0, kMeasBits)) != expected_bits) ++bad_bits;
+    ++checked;
+  }
+  check(bad_nco == 0, "%.0f of %.0f ticks with latched oscillators off the summed steps", bad_nco, checked);
+  check(bad_bits == 0 && synced_seen, "%.0f of %.0f ticks with MEAS_BITS off the period count", bad_bits, checked);
+}
+
 // same-cycle rules of starts, stops and ticks
 void test_same_cycle() {
   const std::vector<uint8_t> codes = noise_free(800.0, 10.25, 50.0, 300 * kMs);
@@ -439,6 +506,27 @@ void test_same_cycle() {
     check(d.model.starts.size() == 1 && d.model.starts[0].channel == 0 && !d.model.starts[0].software,
           "the hit's start follows the stop");
     check(d.read(kStatus) & 1, "channel 0 busy after the hit's start");
+  }
+
+  // loop registers are refused while a channel is busy
+  {
+    Driver d(codes);
+    bool error = true;
+    d.model.write(d.model.count(), kPllTrack, 0x12345678, true, &error);
+    d.to(d.model.count() + 2);
+    check(!error && d.read(kPllTrack) == 0x12345678, "a loop register write while every channel is idle");
+    d.write(kStartSampleLo, 30000);
+    d.write(kChCmd, 0x100);
+    d.to(d.model.count() + 2);
+    for (uint32_t address = kIfStep; address <= kCn0Cfg; address += 4) {
+      const uint32_t before = d.read(address);
+      d.model.write(d.model.count(), address, ~before, true, &error);
+      d.to(d.model.count() + 2);
+      check(error && d.read(address) == before, "loop register %x written while a channel is busy", address);
+    }
+    d.model.write(d.model.count(), kHitAge, 1234, true, &error);
+    d.to(d.model.count() + 2);
+    check(!error && d.read(kHitAge) == 1234, "HIT_AGE written while a channel is busy");
   }
 
   // a start at the margin and one sample late
@@ -589,6 +677,25 @@ void test_hits() {
     fields = fields && d.read(channel_address(k, kChStartLo)) == static_cast<uint32_t>(start.start_sample);
   }
   check(fields, "hit starts carry the PRN's G2 state, the carrier step and the start sample");
+
+  // SBAS hits and software starts with NO_BITS start without data bits
+  Driver sbas(noise_free(500.0, 3.0, 50.0, 4 * kMs));
+  sbas.to(100000);
+  sbas.model.hit(sbas.model.count(), Hit{133, 1, 0, 0, sbas.model.count() - 10});
+  sbas.to(sbas.model.count() + 100);
+  sbas.model.hit(sbas.model.count(), Hit{32, 2, 0, 0, sbas.model.count() - 10});
+  sbas.to(sbas.model.count() + 100);
+  sbas.write(kStartG2, 0x10000 | 0x155);
+  sbas.write(kStartSampleLo, static_cast<uint32_t>(sbas.model.count() + 20000));
+  sbas.write(kChCmd, 0x102);
+  sbas.to(sbas.model.count() + 10);
+  check(sbas.model.starts.size() == 3 && sbas.model.starts[0].no_bits && !sbas.model.starts[1].no_bits &&
+            sbas.model.starts[2].no_bits,
+        "no-bits flags of an SBAS hit, a GPS hit and a software start");
+  check(((sbas.read(channel_address(0, kChSource)) >> 11) & 1) && !((sbas.read(channel_address(1, kChSource)) >> 11) & 1) &&
+            sbas.read(channel_address(2, kChSource)) == (0x155u | (1u << 10) | (1u << 11)),
+        "CH_SOURCE NO_BITS");
+  check(sbas.read(kStartG2) == 0x10155, "START_G2 keeps NO_BITS");
 }
 
 // the DPI loop functions against the model's dumps of a tracked noisy signal, channel by channel
@@ -651,6 +758,23 @@ void test_dpi() {
   check(dumps > 1500 && tracked > 500 && bits > 10, "dpi run too short: %.0f dumps %.0f in track %.0f bits", dumps, tracked, bits);
   check(mismatches == 0, "%.0f DPI loop results differ from the model", mismatches);
   check(trk_loop_seed(12, 0) < 0, "a channel out of range is refused");
+
+  // a loop seeded without data bits never synchronizes on the same dumps
+  Model::LoopState plain, quiet;
+  Model::loop_seed(plain, doppler_steps[0]);
+  Model::loop_seed(quiet, doppler_steps[0], true);
+  const Model::LoopConfig loop{kIfStepReset, kPllPullInReset, kPllTrackReset, kFllGainReset, kDllGainReset,
+                               kLockCfgReset, 0x00640014, 0x000205DC, 0xFFF00004};
+  int plain_bits = 0, quiet_bits = 0, quiet_sync = 0;
+  for (const DumpEvent& dump : d.model.dumps) {
+    if (dump.channel != 0) continue;
+    plain_bits += Model::loop_dump(plain, loop, dump).bit_valid;
+    const Result result = Model::loop_dump(quiet, loop, dump);
+    quiet_bits += result.bit_valid;
+    quiet_sync += result.bit_sync;
+  }
+  check(plain_bits > 0 && quiet_bits == 0 && quiet_sync == 0, "a loop without data bits gave %.0f bits (%.0f with bits)",
+        quiet_bits, plain_bits);
   check(trk_vector_angle(100, 100) == vectoring(100, 100).angle && trk_divide(-3, 7) == divide(-3, 7), "DPI steps");
 }
 
@@ -662,6 +786,7 @@ void test_speed() {
   Driver d(codes);
   d.write(kStartSampleLo, 20000);
   d.write(kPullInCfg, 0x0008FFFF);
+  d.write(kLockTime, 0xFFFFFFFF);
   for (int channel = 0; channel < kChannels; ++channel) {
     d.write(kStartG2, static_cast<uint32_t>(prn_g2_state(channel + 1)));
     d.write(kChCmd, 0x100 | channel);
@@ -686,6 +811,7 @@ int main() {
   test_handoff_arithmetic();
   test_correlation();
   test_bit_fifo();
+  test_measurement();
   test_same_cycle();
   test_hits();
   test_speed();
