@@ -288,6 +288,13 @@ task test_hit_drops();
   sw_start_values(3, tb_trk_g2(4), start_sample, 0, IF_STEP_RESET);
   rd(REG_FLAGS, data);
   check(data[FLAG_NO_CHANNEL] && data[FLAG_START_BUSY], $sformatf("FLAGS 0x%02h with every channel armed", data));
+
+  // a start that is both busy and late
+  wr(REG_FLAGS, FLAGS_ALL);
+  sw_start_values(4, tb_trk_g2(5), fe_count + 100, 0, IF_STEP_RESET);
+  rd(REG_FLAGS, data);
+  check(data[FLAG_START_BUSY], $sformatf("FLAGS 0x%02h after a busy and late start", data));
+  wr(REG_FLAGS, FLAGS_ALL);
   wr(REG_CH_CMD, cmd_stop(0));
   wr(REG_CH_CMD, cmd_stop(0) | cmd_start(0));
   fe_cycles(UPDATE_LAG + 20);
