@@ -125,10 +125,13 @@ task test_random();
     action = rnd_range(0, 99);
     if (action < 3) vif.clk_period = rnd_range(0, 2) == 0 ? rnd_range(2777, 40000) : 2777;
     if (action < 16) begin
-      if (!hit_busy)
+      // the flag is set here because the forked process starts only when this one waits
+      if (!hit_busy) begin
+        hit_busy = 1'b1;
         fork
           random_hit();
         join_none
+      end
     end else if (action < 28) random_start();
     else if (action < 35) begin
       wr(REG_CH_CMD, cmd_stop(rnd_range(0, CHANNELS - 1)));
