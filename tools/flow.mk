@@ -50,8 +50,8 @@ SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 SYNTH_MACRO_LIBS = $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-synth: $(addprefix synth-,$(BUILDS))
-	@for build in $(BUILDS); do sed "s/^/$$build /" $(SYNTH_DIR)/$$build/slack.txt; done > $(SYNTH_DIR)/slack.txt
+synth: $(addprefix synth-,$(BUILDS) $(TRK_BUILDS))
+	@for build in $(BUILDS) $(TRK_BUILDS); do sed "s/^/$$build /" $(SYNTH_DIR)/$$build/slack.txt; done > $(SYNTH_DIR)/slack.txt
 	@echo "synth: worst setup slack in ps by build and clock in $(SYNTH_DIR)/slack.txt"
 
 # $(call synth_run,top,file list,folder)
