@@ -107,6 +107,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +193.2 ps / +857.6 ps (80,771 cells) | `make synth` |
 | Dumps of twelve channels with their epochs in one cycle, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,563 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 92.5% (185 of 200), median 219 ms | `make tracking` |
 | Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 13 of 24 locked after the hit, none kept 10 s | `make tracking` |
