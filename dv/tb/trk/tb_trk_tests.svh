@@ -266,6 +266,16 @@ task test_hit_drops();
   power_on();
   wr(REG_IRQ_ENABLE, IRQ_ALL);
   fe_cycles(60000);
+
+  // every PRN value through the table: the 81 of GPS, SBAS and QZSS are dropped as ahead, the rest as unknown
+  for (int prn = 0; prn < 256; prn++) begin
+    offer_hit(prn, 0, 0, fe_count + 50000, taken);
+    check(taken, "hit not taken");
+  end
+  rd(REG_DROP_COUNTS, data);
+  check(data[15:8] == 8'd175 && data[23:16] == 8'd81, $sformatf("DROP_COUNTS 0x%08h after every PRN value", data));
+  wr(REG_DROP_COUNTS, 32'd0);
+
   foreach (bad[i]) begin
     offer_hit(bad[i], rnd_range(0, 16367), rnd_range(-20, 20), fe_count - 1000, taken);
     check(taken, "hit not taken");
