@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
-BUILD_LISTS = ("rtl/sacq_small.f", "rtl/sacq_large.f")
+BUILD_LISTS = ("rtl/sacq_small.f", "rtl/sacq_large.f", "rtl/sacq_trk.f")
 LIMIT = 90.0
 
 
