@@ -65,6 +65,7 @@ make lint elab test coverage formal mutants
 | `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
 | `make detection` | 200-trial detection and false-alarm runs on the reference model, and the detection bound with one fine candidate on the true cell |
 | `make tracking` | The tracking baseband's targets on its reference model: pull-in, tracking at 30 and 40 dB-Hz, code error, bit sync and bit errors, C/N0 and loss, 200 or 24 trials each on seeds 80,000 and up (outside CI) |
+| `make trk-long` | Long random and bit runs of the tracking testbench against its model, from `dv/tests_long.list` (outside CI) |
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
