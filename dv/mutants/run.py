@@ -146,7 +146,9 @@ def equivalence(row, tree, work):
     for copy, source in (("gold", ROOT / file), ("gate", tree / file)):
         text = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_{copy}", source.read_text(), count=1)
         (proof / f"{module}_{copy}.v").write_text(text)
-    others = sorted(path for path in (ROOT / "rtl").rglob("*.v") if path != ROOT / file)
+    # the miters are of acquisition modules, so the tracking block's files stay out
+    others = sorted(path for path in (ROOT / "rtl").rglob("*.v")
+                    if path != ROOT / file and (ROOT / "rtl" / "trk") not in path.parents)
     sources = [harness, proof / f"{module}_gold.v", proof / f"{module}_gate.v"] + others
     config = proof / "miter.sby"
     config.write_text(
