@@ -95,8 +95,8 @@ Each figure names the make target that measured it. The targets are the customer
 | Line and branch coverage of the RTL (both blocks) over the simulator tests | at least 90% each | 99.4% of lines (4,104 of 4,127), 99.0% of branches (2,161 of 2,182), all 22 cover points hit, no exclusions. The acquisition builds alone: 99.5% (2,822 of 2,835) and 99.4% (1,477 of 1,486), the tracking baseband alone: 99.3% (1,328 of 1,338) and 98.3% (706 of 718) | `make coverage` |
 | Proofs of the FIFOs, the two arbiters and the job order | every task proved | 16 tasks pass: 10 property tasks (unbounded for the FIFOs, the arbiters' control and the carrier oscillator's miter, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 6 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +124.1 ps / -0.1 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +6 ps / +90 ps | `make synth` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +208.4 ps / -79.1 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +36 ps / +156 ps | `make synth` |
 | Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 200,400 cells, 57,381 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 311,033 cells, 190,691 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
 | Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +484.6 / +997.3 ps (small), +351.9 / +1,014.5 ps (large) | `make pnr` |
 | Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +47.6 / +10.8 ps (small), +47.5 / +8.2 ps (large) | `make pnr` |
