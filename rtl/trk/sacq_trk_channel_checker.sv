@@ -1,69 +1,37 @@
 module sacq_trk_channel_checker (
-    fe_gclk,
-    fe_rst_n,
-    count,
-    start_valid,
-    start_sample,
-    state_idle,
-    state_starting,
-    state_stopping,
-    lag_end,
-    epoch,
-    commit_now,
-    results_ready,
-    busy,
-    req,
-    req_kind,
-    dump,
-    seed_doppler,
-    seed_no_bits,
-    take,
-    done,
-    live_status,
-    carrier,
-    code,
-    meas,
-    lock_event,
-    sync_event,
-    loss_event,
-    overrun_event,
-    bit_valid
+    input wire         fe_gclk,
+    input wire         fe_rst_n,
+    input wire [ 63:0] count,
+    input wire         start_valid,
+    input wire [ 63:0] start_sample,
+    input wire         state_idle,
+    input wire         state_starting,
+    input wire         state_stopping,
+    input wire         lag_end,
+    input wire         epoch,
+    input wire         commit_now,
+    input wire         results_ready,
+    input wire         busy,
+    input wire         req,
+    input wire [  1:0] req_kind,
+    input wire [116:0] dump,
+    input wire [ 31:0] seed_doppler,
+    input wire         seed_no_bits,
+    input wire         take,
+    input wire         done,
+    input wire [ 17:0] live_status,
+    input wire [ 31:0] carrier,
+    input wire [ 31:0] code,
+    input wire [223:0] meas,
+    input wire         lock_event,
+    input wire         sync_event,
+    input wire         loss_event,
+    input wire         overrun_event,
+    input wire         bit_valid
 );
 
   `include "sacq_trk_defs.vh"
 
-  // CH_STATUS bits [4:0], [12:8] and [23:16]
-  localparam integer LIVE_STATUS_W = STATUS_SYNC_BIT + 1 + MS_W + CN0_W;
-
-  input wire fe_gclk;
-  input wire fe_rst_n;
-  input wire [COUNT_W-1:0] count;
-  input wire start_valid;
-  input wire [COUNT_W-1:0] start_sample;
-  input wire state_idle;
-  input wire state_starting;
-  input wire state_stopping;
-  input wire lag_end;
-  input wire epoch;
-  input wire commit_now;
-  input wire results_ready;
-  input wire busy;
-  input wire req;
-  input wire [REQ_KIND_W-1:0] req_kind;
-  input wire [DUMP_W-1:0] dump;
-  input wire [STEP_W-1:0] seed_doppler;
-  input wire seed_no_bits;
-  input wire take;
-  input wire done;
-  input wire [LIVE_STATUS_W-1:0] live_status;
-  input wire [STEP_W-1:0] carrier;
-  input wire [STEP_W-1:0] code;
-  input wire [MEAS_W-1:0] meas;
-  input wire lock_event;
-  input wire sync_event;
-  input wire loss_event;
-  input wire overrun_event;
-  input wire bit_valid;
 
   wire req_dump = req && req_kind == REQ_DUMP;
   wire req_seed = req && req_kind == REQ_START;
@@ -124,35 +92,37 @@ module sacq_trk_channel_checker (
 endmodule
 
 bind sacq_trk_channel sacq_trk_channel_checker u_channel_checker (
-    .fe_gclk       (fe_gclk),
-    .fe_rst_n      (fe_rst_n),
-    .count         (count),
-    .start_valid   (start_valid),
-    .start_sample  (start_sample_reg),
-    .state_idle    (state_idle),
+    .fe_gclk(fe_gclk),
+    .fe_rst_n(fe_rst_n),
+    .count(count),
+    .start_valid(start_valid),
+    .start_sample(start_sample_reg),
+    .state_idle(state_idle),
     .state_starting(state_starting),
     .state_stopping(state_stopping),
-    .lag_end       (lag_end),
-    .epoch         (epoch),
-    .commit_now    (commit_now),
-    .results_ready (results_ready),
-    .busy          (busy),
-    .req           (req),
-    .req_kind      (req_kind),
-    .dump          (dump),
-    .seed_doppler  (seed_doppler),
-    .seed_no_bits  (seed_no_bits),
-    .take          (take),
-    .done          (done),
-    .live_status   ({
-      status[STATUS_CN0_LSB+:CN0_W], status[STATUS_POSITION_LSB+:MS_W], status[STATUS_SYNC_BIT:STATUS_STATE_LSB]
+    .lag_end(lag_end),
+    .epoch(epoch),
+    .commit_now(commit_now),
+    .results_ready(results_ready),
+    .busy(busy),
+    .req(req),
+    .req_kind(req_kind),
+    .dump(dump),
+    .seed_doppler(seed_doppler),
+    .seed_no_bits(seed_no_bits),
+    .take(take),
+    .done(done),
+    .live_status({
+      status[STATUS_CN0_LSB+:CN0_W],
+      status[STATUS_POSITION_LSB+:MS_W],
+      status[STATUS_SYNC_BIT:STATUS_STATE_LSB]
     }),
-    .carrier       (carrier),
-    .code          (code),
-    .meas          (meas),
-    .lock_event    (lock_event),
-    .sync_event    (sync_event),
-    .loss_event    (loss_event),
-    .overrun_event (overrun_event),
-    .bit_valid     (bit_valid)
+    .carrier(carrier),
+    .code(code),
+    .meas(meas),
+    .lock_event(lock_event),
+    .sync_event(sync_event),
+    .loss_event(loss_event),
+    .overrun_event(overrun_event),
+    .bit_valid(bit_valid)
 );

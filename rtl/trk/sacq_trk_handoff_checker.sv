@@ -1,45 +1,25 @@
 module sacq_trk_handoff_checker (
-    fe_clk,
-    fe_rst_n,
-    hit_valid,
-    hit_take,
-    stepping,
-    hit_issue,
-    limit,
-    sw_start,
-    sw_accept,
-    sw_pick,
-    reserved,
-    ch_idle,
-    start_valid,
-    start_sample,
-    refusals,
-    drops
+    input wire        fe_clk,
+    input wire        fe_rst_n,
+    input wire        hit_valid,
+    input wire        hit_take,
+    input wire        stepping,
+    input wire        hit_issue,
+    input wire [63:0] limit,
+    input wire        sw_start,
+    input wire        sw_accept,
+    input wire [11:0] sw_pick,
+    input wire [11:0] reserved,
+    input wire [11:0] ch_idle,
+    input wire [11:0] start_valid,
+    input wire [63:0] start_sample,
+    input wire [ 1:0] refusals,
+    input wire [ 3:0] drops
 );
 
   `include "sacq_trk_defs.vh"
 
-  localparam integer CH = TRK_CHANNELS;
   localparam integer STEP_LIMIT = 1100;
-  localparam integer REFUSAL_W = 2;
-  localparam integer DROP_W = 4;
-
-  input wire fe_clk;
-  input wire fe_rst_n;
-  input wire hit_valid;
-  input wire hit_take;
-  input wire stepping;
-  input wire hit_issue;
-  input wire [COUNT_W-1:0] limit;
-  input wire sw_start;
-  input wire sw_accept;
-  input wire [CH-1:0] sw_pick;
-  input wire [CH-1:0] reserved;
-  input wire [CH-1:0] ch_idle;
-  input wire [CH-1:0] start_valid;
-  input wire [COUNT_W-1:0] start_sample;
-  input wire [REFUSAL_W-1:0] refusals;
-  input wire [DROP_W-1:0] drops;
 
   // cycles spent stepping the current hit
   int unsigned step_cycles;
