@@ -130,6 +130,16 @@ def simulator_commands(command):
     return shlex.join(build), shlex.join(words)
 
 
+def list_files(path):
+    """The files of a file list, without its comments and options."""
+    names = []
+    for line in path.read_text().splitlines():
+        text = line.split("//", 1)[0].strip()
+        if text and not text.startswith(("+", "-")):
+            names.append(text)
+    return names
+
+
 def equivalence(row, tree, work):
     """Prove the mutant equal to the original by the sequential miter dv/formal/miter_<id>.sv, which
     instantiates the original and the mutated module as <module>_gold and <module>_gate."""
@@ -146,9 +156,14 @@ def equivalence(row, tree, work):
     for copy, source in (("gold", ROOT / file), ("gate", tree / file)):
         text = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_{copy}", source.read_text(), count=1)
         (proof / f"{module}_{copy}.v").write_text(text)
-    # the miters are of acquisition modules, so the tracking block's files stay out
-    others = sorted(path for path in (ROOT / "rtl").rglob("*.v")
-                    if path != ROOT / file and (ROOT / "rtl" / "trk") not in path.parents)
+    if (ROOT / "rtl" / "trk") in (ROOT / file).parents:
+        # a tracking miter reads the tracking block's own file lists
+        others = [ROOT / name for name in list_files(ROOT / "rtl" / "sacq_trk.f") + list_files(
+            ROOT / "rtl" / "models" / "models.f") if ROOT / name != ROOT / file]
+    else:
+        # the acquisition miters leave the tracking block's files out
+        others = sorted(path for path in (ROOT / "rtl").rglob("*.v")
+                        if path != ROOT / file and (ROOT / "rtl" / "trk") not in path.parents)
     sources = [harness, proof / f"{module}_gold.v", proof / f"{module}_gate.v"] + others
     config = proof / "miter.sby"
     config.write_text(
@@ -157,7 +172,7 @@ def equivalence(row, tree, work):
         f"[script]\nread_slang -D FORMAL -I . --top {harness.stem} " + " ".join(path.name for path in sources) + "\n"
         # the table ROMs become logic, and registers without a reset power up at zero in both copies
         f"prep -top {harness.stem}\nmemory_map\nopt -keepdc -fast\nsetundef -init -zero\ncheck -assert\n\n"
-        "[files]\n" + "\n".join(str(path) for path in sources + [ROOT / "rtl" / "include" / "sacq_defs.vh"]) + "\n")
+        "[files]\n" + "\n".join(str(path) for path in sources + sorted((ROOT / "rtl" / "include").glob("*.vh"))) + "\n")
     status = run_command(f"sby -f -d {proof / 'run'} {config}", proof, log, MITER_TIMEOUT_S)
     return status == 0 and "DONE (PASS, rc=0)" in log.read_text(errors="replace")
 
