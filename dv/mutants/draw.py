@@ -33,10 +33,11 @@ CONTROL_WORDS = {
     "push", "pop", "write", "read", "end", "next", "mode", "block", "row", "index", "addr", "rst", "started",
     "received", "drop", "dump", "load", "clear", "settle", "settling", "flag", "flags", "refused", "irq",
 }
-# The tracking block's names are read apart from the acquisition's. A name that holds a word of data (a
-# carrier, a code, a threshold, a time stamp or an operand) is datapath even where it also holds a word of
-# control (start_carrier, lock_threshold). The loop state words (w_state, ld_state) and the carrier and
-# code steps are data, so "state" and "step" are control only as the sequencers' own registers.
+# The tracking block's names are read apart from the acquisition's. A name whose last word is of control
+# (bit_sum_write) is control, and one that holds a word of data (a carrier, a code, a threshold, a time stamp
+# or an operand) is datapath even where it also holds a word of control (start_carrier, lock_threshold). The
+# loop state words (w_state, ld_state) and the carrier and code steps are data, so "state" and "step" are
+# control only as the sequencers' own registers.
 TRACKING_CONTROL_WORDS = {
     "valid", "ready", "req", "ack", "busy", "idle", "done", "start", "starting", "stop", "stopping", "first",
     "last", "enable", "en", "sel", "we", "rst", "grant", "found", "pending", "take", "issue", "pick", "select",
@@ -48,12 +49,12 @@ TRACKING_CONTROL_WORDS = {
     "refused", "error", "clear", "hold", "irq", "flag", "flags", "set", "run", "sleep", "settle", "wait",
     "wanted", "pop", "popped", "push", "write", "keep", "drop", "raise", "copied", "load", "old", "ahead", "bad",
     "ok", "end", "now", "zero", "active", "kind", "pipe", "awake", "reset", "seen", "generation", "estimate",
-    "change",
+    "change", "update",
 }
-TRACKING_DATA_WORDS = {
-    "x", "y", "z", "i", "q", "data", "rdata", "wdata", "prdata", "g2", "t", "frac", "carrier", "code", "doppler",
-    "prn", "seq", "threshold", "shift", "limit", "k1", "k2", "kd", "kf", "gain", "cfg", "time", "sample",
-    "product", "sum", "value",
+TRACKING_OPERAND_WORDS = {"x", "y", "z", "i", "q", "k1", "k2", "kd", "kf", "data", "rdata", "wdata", "prdata"}
+TRACKING_DATA_WORDS = TRACKING_OPERAND_WORDS | {
+    "g2", "t", "frac", "carrier", "code", "doppler", "prn", "seq", "threshold", "shift", "limit", "gain", "cfg",
+    "time", "sample", "product", "sum", "value",
 }
 TRACKING_CONTROL_NAME = re.compile(
     r"^((\w+_)?state_reg|state|state_\w+|step(_reg)?|sample_step|ram_step|pull_step)$")
@@ -124,12 +125,18 @@ def classify_tracking(text):
     fields = re.findall(r"\b([A-Z][A-Z0-9_]*)_(?:BIT|LSB)\b", stripped.split("=")[0])
     if fields:
         name = fields[0].lower()
-    parts = set(name.lower().split("_"))
     if TRACKING_CONTROL_NAME.match(name):
         return "control"
-    if parts & TRACKING_DATA_WORDS:
+    # an operand is data whatever else its name holds (x_load, k1_track), and otherwise the last word names
+    # the signal's kind (bit_sum_write), but for a hold register, which holds either kind
+    parts = [part for part in name.lower().split("_") if part not in ("reg", "next")]
+    if set(parts) & TRACKING_OPERAND_WORDS:
         return "datapath"
-    return "control" if parts & TRACKING_CONTROL_WORDS else "datapath"
+    if parts and parts[-1] in TRACKING_CONTROL_WORDS - {"hold"}:
+        return "control"
+    if set(parts) & TRACKING_DATA_WORDS:
+        return "datapath"
+    return "control" if set(parts) & TRACKING_CONTROL_WORDS else "datapath"
 
 
 def candidates(path):
