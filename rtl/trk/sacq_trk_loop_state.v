@@ -336,6 +336,8 @@ module sacq_trk_loop_state (
       loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
       loop_reg[TRACK_BIT] <= track_next;
     end
+    // A millisecond above the last bin, which no channel sends, writes the
+    // spare bits above the histogram, so no field may be placed there.
     if (sync_write) begin
       loop_reg[HIST_LSB+bin_index*HIST_W+:HIST_W] <= bin_next;
       loop_reg[BEST_LSB+:MS_W] <= best_next;
