@@ -94,7 +94,6 @@ module sacq_resampler #(
   reg [CODE_SLOT_W-1:0] cmd_slot_reg;
   reg [BANK_INDEX_W-1:0] cmd_block_reg;
   reg cmd_restart_reg;
-  reg [NCO_W-1:0] cmd_step_a_reg;
 
   wire cmd_accept = s_cmd_valid && s_cmd_ready;
   wire start = frame_start && !flush;
@@ -133,7 +132,6 @@ module sacq_resampler #(
       cmd_slot_reg <= s_cmd_slot;
       cmd_block_reg <= s_cmd_block;
       cmd_restart_reg <= s_cmd_block == {BANK_INDEX_W{1'b0}};
-      cmd_step_a_reg <= s_cmd_step_a;
     end
   end
 
@@ -377,7 +375,8 @@ module sacq_resampler #(
   );
 
   // carrier phases
-  // The NCOs take the walk's state of the next cycle and register it.
+  // The NCOs take their steps with the command and the walk's state of the
+  // next cycle.
   wire nco_load = init && !cmd_code_reg;
   wire nco_restart = cmd_restart_reg;
   wire run_next = init || (run_reg && !last_output);
@@ -391,11 +390,12 @@ module sacq_resampler #(
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
+      .capture     (cmd_accept),
       .load        (nco_load),
       .restart     (nco_restart),
       .advance_next(nco_advance_next),
       .short_next  (nco_short_next),
-      .step        (cmd_step_a_reg),
+      .step        (s_cmd_step_a),
       .phase_msbs  (phase_msbs_a)
   );
 
@@ -448,23 +448,16 @@ module sacq_resampler #(
 
   generate
     if (LANES > 1) begin : g_lane_b
-      reg [NCO_W-1:0] cmd_step_b_reg;
-
-      always @(posedge clk) begin
-        if (cmd_accept) begin
-          cmd_step_b_reg <= s_cmd_step_b;
-        end
-      end
-
       sacq_carrier_nco u_nco_b (
           .clk         (clk),
           .rst_n       (rst_n),
           .flush       (flush),
+          .capture     (cmd_accept),
           .load        (nco_load),
           .restart     (nco_restart),
           .advance_next(nco_advance_next),
           .short_next  (nco_short_next),
-          .step        (cmd_step_b_reg),
+          .step        (s_cmd_step_b),
           .phase_msbs  (phase_msbs_b)
       );
 
