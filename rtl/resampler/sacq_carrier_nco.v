@@ -22,10 +22,10 @@ module sacq_carrier_nco (
   // A command is taken one cycle or more before its frame loads the
   // accumulators, so every multiple is formed and registered here and a
   // restart loads registers only.
-  reg [NCO_W-1:0] taken_step_reg;
-  reg [NCO_W-1:0] taken_x3_reg;
-  reg [NCO_W-1:0] taken_x5_reg;
-  reg [NCO_W-1:0] taken_x7_reg;
+  reg  [NCO_W-1:0] taken_step_reg;
+  reg  [NCO_W-1:0] taken_x3_reg;
+  reg  [NCO_W-1:0] taken_x5_reg;
+  reg  [NCO_W-1:0] taken_x7_reg;
 
   wire [NCO_W-1:0] step_x2 = step << 1;
   wire [NCO_W-1:0] step_x4 = step << 2;
@@ -105,14 +105,7 @@ module sacq_carrier_nco (
   wire [HALF_W-1:0] ahead_x12 = taken_x3_reg[HALF_W-1:0] << 2;
   wire [HALF_W-1:0] ahead_x14 = taken_x7_reg[HALF_W-1:0] << 1;
   wire [WINDOW_SAMPLES*HALF_W-1:0] ahead_multiples = {
-    ahead_x15,
-    ahead_x14,
-    ahead_x13,
-    ahead_x12,
-    ahead_x11,
-    ahead_x10,
-    ahead_x9,
-    taken_x8[HALF_W-1:0]
+    ahead_x15, ahead_x14, ahead_x13, ahead_x12, ahead_x11, ahead_x10, ahead_x9, taken_x8[HALF_W-1:0]
   };
 
   // frame increments
