@@ -1,5 +1,6 @@
 // The resampler's carrier oscillator before its accumulators were split into
-// halves, kept unchanged as the reference of miter_carrier_nco.sv.
+// halves and its step multiples were registered with the command, kept
+// unchanged as the reference of miter_carrier_nco.sv.
 module sacq_carrier_nco_gold (
     input  wire        clk,
     input  wire        rst_n,
