@@ -95,12 +95,12 @@ Each figure names the make target that measured it. The targets are the customer
 | Line and branch coverage of the RTL (both blocks) over the simulator tests | at least 90% each | 99.4% of lines (4,104 of 4,127), 99.0% of branches (2,161 of 2,182), all 22 cover points hit, no exclusions. The acquisition builds alone: 99.5% (2,822 of 2,835) and 99.4% (1,477 of 1,486), the tracking baseband alone: 99.3% (1,328 of 1,338) and 98.3% (706 of 718) | `make coverage` |
 | Proofs of the FIFOs, the two arbiters and the job order | every task proved | 16 tasks pass: 10 property tasks (unbounded for the FIFOs, the arbiters' control and the carrier oscillator's miter, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 6 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +208.4 ps / -79.1 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +36 ps / +156 ps | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 200,400 cells, 57,381 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 311,033 cells, 190,691 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
-| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +484.6 / +997.3 ps (small), +351.9 / +1,014.5 ps (large) | `make pnr` |
-| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +47.6 / +10.8 ps (small), +47.5 / +8.2 ps (large) | `make pnr` |
-| Routed nets and router DRC violations, both builds | all routed, none | 212,857 and 330,753 nets, none unrouted, 0 violations | `make pnr` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +34.8 ps / -1.0 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +15 ps / +27 ps | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 208,304 cells, 58,570 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 323,459 cells, 192,498 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
+| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +557.5 / +995.3 ps (small), +230.2 / +986.8 ps (large) | `make pnr` |
+| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +52.3 / +12.0 ps (small), +39.8 / +5.4 ps (large) | `make pnr` |
+| Routed nets and router DRC violations, both builds | all routed, none | 220,879 and 343,393 nets, none unrouted, 0 violations | `make pnr` |
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
 | Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
@@ -122,7 +122,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on three cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
 ## Repository
 
