@@ -55,7 +55,8 @@ module sacq_carrier_nco (
   // restart values of the low halves, which run a cycle ahead
   // Position k starts its low half at (8 + k) steps and its carry at the
   // carry out of the low halves of k steps and 8 steps. The odd factors 9,
-  // 11, 13 and 15 are registered, and the even ones are shifts of them.
+  // 11, 13 and 15 are registered, and the even ones are shifts of the
+  // registered multiples.
   wire [LOW_W-1:0] low_step = step[LOW_W-1:0];
   wire [LOW_W-1:0] low_step_x8 = step_x8[LOW_W-1:0];
   wire [WINDOW_SAMPLES*NCO_W-1:0] step_multiples = {
