@@ -9,6 +9,7 @@ namespace sacq::trk {
 
 namespace {
 
+constexpr double kPi = 3.141592653589793238462643383279502884;
 constexpr int32_t kAtanTable[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 constexpr int kCos[8] = {2, 1, -1, -2, -2, -1, 1, 2};
 constexpr int kSin[8] = {1, 2, 2, 1, -1, -2, -2, -1};
@@ -134,6 +135,44 @@ int64_t log_db(uint64_t u) {
   return kLog2Db * e + log_table()[static_cast<int>(top - 64)];
 }
 
+// the bias of the |IP| and IP^2 estimator for a data-modulated prompt in Gaussian noise
+const std::array<int16_t, 256>& cn0_bias_table() {
+  static const std::array<int16_t, 256> table = [] {
+    auto rho = [](double a) {
+      const double g = std::sqrt(2.0 / kPi) * std::exp(-a * a / 2.0) + a * std::erf(a / std::sqrt(2.0));
+      return 10.0 * std::log10(g * g / (1.0 + a * a - g * g));
+    };
+    const double lowest = rho(0.0);
+    std::array<int16_t, 256> t{};
+    for (int i = 0; i < 256; ++i) {
+      const double r = 2.0 + (i + 0.5) / 16.0;
+      if (r <= lowest) {
+        t[i] = -10240;
+        continue;
+      }
+      double low = 0.0, high = 64.0;
+      for (int step = 0; step < 200; ++step) {
+        const double middle = 0.5 * (low + high);
+        if (rho(middle) < r)
+          low = middle;
+        else
+          high = middle;
+      }
+      const double a = 0.5 * (low + high);
+      t[i] = static_cast<int16_t>(std::lround(256.0 * (10.0 * std::log10(a * a / 2.0) - r)));
+    }
+    return t;
+  }();
+  return table;
+}
+
+int32_t block_error(int64_t ib, int64_t qb) {
+  if (ib == 0 && qb == 0) return 16384;
+  int64_t pair[2] = {ib < 0 ? -ib : ib, ib < 0 ? -qb : qb};
+  scale(pair, 2);
+  return std::abs(vectoring(pair[0], pair[1]).angle);
+}
+
 int32_t aid(uint32_t doppler_step) {
   return static_cast<int32_t>((static_cast<int64_t>(static_cast<int32_t>(doppler_step)) * kAidK) >> kAidShift);
 }
@@ -223,7 +262,9 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   int64_t fll_pair[2] = {wrap(state.ip_prev * ip + state.qp_prev * qp, 38),
                          wrap(state.ip_prev * qp - state.qp_prev * ip, 38)};
-  if (fll_pair[0] < 0) {
+  // the whole turn early in pull-in, a quarter turn that ignores bit changes after it
+  const bool wide = !was_track && state.pull_ms < ((config.pull_in_cfg >> 24) & 0xff);
+  if (!wide && fll_pair[0] < 0) {
     fll_pair[0] = -fll_pair[0];
     fll_pair[1] = -fll_pair[1];
   }
@@ -252,16 +293,37 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   result.code = kCodeNominal + static_cast<uint32_t>(aid(frequency)) + static_cast<uint32_t>((kd * code_error) >> 16);
   result.generation = dump.generation;
 
-  // lock and loss
-  const int shift = (config.lock_cfg >> 16) & 0xf;
-  const int64_t narrow_difference = ip * ip - qp * qp;
-  const int64_t narrow_power = ip * ip + qp * qp;
-  state.ld = wrap(state.ld + ((narrow_difference - state.ld) >> shift), 40);
-  state.lp = wrap(state.lp + ((narrow_power - state.lp) >> shift), 40);
-  const int64_t lock_threshold = config.lock_cfg & 0xff;
-  const int64_t loss_threshold = (config.lock_cfg >> 8) & 0xff;
-  const bool ok = 256 * state.ld >= lock_threshold * state.lp;
-  const bool bad = 256 * state.ld < loss_threshold * state.lp;
+  // lock detector on coherent blocks: one period without bits, 10 before sync, the bit after it
+  const int m = dump.ms;
+  bool block_start, block_end;
+  if (state.no_bits) {
+    block_start = block_end = true;
+  } else if (was_synced) {
+    block_start = m == state.best;
+    block_end = m == (state.best + 19) % 20;
+  } else {
+    block_start = m % 10 == 0;
+    block_end = m % 10 == 9;
+  }
+  if (block_start) {
+    state.ib = static_cast<int32_t>(ip);
+    state.qb = static_cast<int32_t>(qp);
+    state.block_active = true;
+  } else if (state.block_active) {
+    state.ib = static_cast<int32_t>(wrap(state.ib + ip, 23));
+    state.qb = static_cast<int32_t>(wrap(state.qb + qp, 23));
+  }
+  if (block_end && state.block_active) {
+    state.block_active = false;
+    const int shift = (config.lock_cfg >> 16) & 0xf;
+    const int64_t lock_threshold = config.lock_cfg & 0xff;
+    const int64_t loss_threshold = (config.lock_cfg >> 8) & 0xff;
+    const int64_t error = int64_t{block_error(state.ib, state.qb)} << 8;
+    state.lf = static_cast<int32_t>(wrap(state.lf + ((error - state.lf) >> shift), 24));
+    state.ok = state.lf < lock_threshold << 14;
+    state.bad = state.lf > loss_threshold << 14;
+  }
+  const bool ok = state.ok, bad = state.bad;
 
   if (!was_track) {
     state.pull_ms = std::min<uint32_t>(state.pull_ms + 1, 65535);
@@ -282,7 +344,6 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   }
 
   // bit synchronization
-  const int m = dump.ms;
   if (was_track && !was_synced && !state.no_bits) {
     if ((ip < 0) != (state.ip_prev < 0)) {
       if (state.histogram[m] < 255) ++state.histogram[m];
@@ -297,7 +358,11 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
         state.second = h;
       }
     }
-    if (state.best_count - state.second >= static_cast<int>((config.pull_in_cfg >> 16) & 0xff)) state.synced = true;
+    // the block in progress straddles the new bit edges, so it is dropped
+    if (state.best_count - state.second >= static_cast<int>((config.pull_in_cfg >> 16) & 0xff)) {
+      state.synced = true;
+      state.block_active = false;
+    }
   }
 
   // data bits
@@ -318,19 +383,22 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   // C/N0
   state.s1 += magnitude(ip);
-  state.s2 += static_cast<uint64_t>(narrow_power);
+  state.s2 += static_cast<uint64_t>(ip * ip);
   ++state.cn0_count;
   const int w = std::min<int>(config.cn0_cfg & 0xf, 10);
   if (state.cn0_count >= (1u << w)) {
     const uint64_t num = state.s1 * state.s1;
-    const int64_t den = static_cast<int64_t>(state.s2 << w) - static_cast<int64_t>(num);
-    if (den <= 0) {
-      state.cn0 = 255;
-    } else if (num == 0) {
+    const uint64_t den = (state.s2 << w) - num;
+    if (num == 0) {
       state.cn0 = 0;
+    } else if (den == 0) {
+      state.cn0 = 255;
     } else {
       const int64_t offset = static_cast<int16_t>(config.cn0_cfg >> 16);
-      const int64_t value = (log_db(num) - log_db(static_cast<uint64_t>(den)) + 30 * 65536 + 256 * offset + 8192) >> 14;
+      const int64_t ratio = log_db(num) - log_db(den);
+      const int64_t index = std::clamp<int64_t>((ratio - 131072) >> 12, 0, 255);
+      const int64_t value =
+          (ratio + 256 * int64_t{cn0_bias_table()[index]} + 30 * 65536 + 256 * offset + 8192) >> 14;
       state.cn0 = static_cast<int>(std::clamp<int64_t>(value, 0, 255));
     }
     state.s1 = 0;
@@ -342,7 +410,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   state.qp_prev = static_cast<int32_t>(qp);
 
   result.track = state.track;
-  result.phase_lock = ok;
+  result.phase_lock = state.ok;
   result.bit_sync = state.synced;
   result.bit_position = state.synced ? state.best : 0;
   result.cn0 = state.cn0;
@@ -822,7 +890,7 @@ void Model::apply_write(uint64_t n, const Write& write) {
       lock_time_ = data;
       break;
     case kPullInCfg:
-      pull_in_cfg_ = data & 0xffffff;
+      pull_in_cfg_ = data;
       break;
     case kCn0Cfg:
       cn0_cfg_ = data & 0xffff000f;

@@ -26,13 +26,13 @@ constexpr int64_t kLog2Db = 197283;
 // register reset values
 constexpr uint32_t kIfStepReset = 0x40000000u;
 constexpr uint32_t kPllPullInReset = 0xFFFF5F53u;
-constexpr uint32_t kPllTrackReset = 0xFFFF5F53u;
+constexpr uint32_t kPllTrackReset = 0xFFFF2D39u;
 constexpr uint32_t kFllGainReset = 0x00002900u;
 constexpr uint32_t kDllGainReset = 0x041A0833u;
-constexpr uint32_t kLockCfgReset = 0x00044450u;
-constexpr uint32_t kLockTimeReset = 0x0028001Eu;
-constexpr uint32_t kPullInCfgReset = 0x00080BB8u;
-constexpr uint32_t kCn0CfgReset = 0x01400007u;
+constexpr uint32_t kLockCfgReset = 0x00026448u;
+constexpr uint32_t kLockTimeReset = 0x001E0028u;
+constexpr uint32_t kPullInCfgReset = 0x3C080BB8u;
+constexpr uint32_t kCn0CfgReset = 0x0000000Au;
 constexpr uint32_t kHitAgeReset = 8184000u;
 constexpr uint32_t kMeasPeriodReset = 1636800u;
 constexpr uint32_t kFifoCfgReset = 16u;
@@ -191,6 +191,8 @@ int32_t divide(int64_t a, int64_t b);
 void scale(int64_t* values, int count);
 int64_t log_db(uint64_t u);
 const std::array<int32_t, 64>& log_table();
+const std::array<int16_t, 256>& cn0_bias_table();
+int32_t block_error(int64_t ib, int64_t qb);
 int32_t aid(uint32_t doppler_step);
 
 // handoff
@@ -350,7 +352,10 @@ class Model {
 struct Model::LoopState {
   int64_t w = 0;
   int32_t ip_prev = 0, qp_prev = 0;
-  int64_t ld = 0, lp = 0;
+  int32_t lf = 1 << 22;
+  bool ok = false, bad = false;
+  bool block_active = false;
+  int32_t ib = 0, qb = 0;
   uint32_t pull_ms = 0, lock_count = 0, loss_count = 0;
   bool track = false;
   std::array<uint8_t, 20> histogram{};

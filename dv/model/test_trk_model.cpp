@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <ctime>
 #include <cmath>
 #include <cstdio>
@@ -778,6 +779,312 @@ void test_dpi() {
   check(trk_vector_angle(100, 100) == vectoring(100, 100).angle && trk_divide(-3, 7) == divide(-3, 7), "DPI steps");
 }
 
+// loop rules of the lock detector, the FLL pair and the C/N0 estimator, on loop states driven dump by dump
+Model::LoopConfig quiet_loop(uint32_t lock_cfg, uint32_t pull_in_cfg = 0x0000FFFF, uint32_t fll_gain = 0) {
+  return Model::LoopConfig{kIfStepReset, 0, 0, fll_gain, 0, lock_cfg, 0xFFFFFFFF, pull_in_cfg, 10};
+}
+
+Result loop_step(Model::LoopState& state, const Model::LoopConfig& config, int ms, int ip, int qp) {
+  return Model::loop_dump(state, config, DumpEvent{0, 0, 0, ms, 0, 0, ip, qp, 0, 0});
+}
+
+int64_t floor_shift(int64_t value, int shift) {
+  return static_cast<int64_t>(std::floor(static_cast<double>(value) / static_cast<double>(int64_t{1} << shift)));
+}
+
+// the filter step of one closed block, with u already known
+int64_t filtered(int64_t lf, int64_t u, int shift) { return lf + floor_shift((u << 8) - lf, shift); }
+
+void test_lock_blocks() {
+  // u of a block whose scaling is worked out by hand: (4, -3) after the negation and 4 bits of shift
+  const int64_t u_tilted = std::abs(vectoring(640000, -480000).angle);
+  check(std::fabs(u_tilted - std::atan2(0.75, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (4, -3) is %.0f", u_tilted);
+
+  // without data bits every dump is a block of one period
+  {
+    const Model::LoopConfig config = quiet_loop(0x00026448);
+    Model::LoopState state;
+    Model::loop_seed(state, 0, true);
+    check(state.lf == 1 << 22 && !state.ok && !state.bad && !state.block_active, "seed of the lock filter");
+    loop_step(state, config, 0, -40000, 30000);
+    const int64_t first = filtered(1 << 22, u_tilted, 2);
+    check(state.lf == first && !state.block_active, "no-bits block of one period gives LF %.0f, expected %.0f", state.lf,
+          first);
+    loop_step(state, config, 7, 0, 0);
+    check(state.lf == filtered(first, 16384, 2), "no-bits zero block gives LF %.0f", state.lf);
+  }
+
+  // with data bits before sync: blocks of periods 0 to 9 and 10 to 19
+  {
+    const Model::LoopConfig config = quiet_loop(0x00026448);
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    bool held = true;
+    for (int m = 0; m < 9; ++m) {
+      loop_step(state, config, m, 1000 + m, 10 * m);
+      held = held && state.lf == 1 << 22 && state.block_active;
+    }
+    check(held && state.ib == 9036 && state.qb == 360, "block of periods 0 to 8 sums IB %.0f QB %.0f", state.ib, state.qb);
+    loop_step(state, config, 9, 1009, 90);
+    // IB 10045 and QB 450 have 14 bits, so the scaling shifts by 6
+    const int64_t u = std::abs(vectoring(10045 << 6, 450 << 6).angle);
+    const int64_t closed = filtered(1 << 22, u, 2);
+    check(state.ib == 10045 && state.qb == 450 && !state.block_active && state.lf == closed,
+          "block of periods 0 to 9 closes with LF %.0f, expected %.0f", state.lf, closed);
+
+    // a block of equal and opposite halves sums to zero, so u is a quarter turn
+    for (int m = 10; m < 20; ++m) loop_step(state, config, m, m < 15 ? 500 : -500, 0);
+    check(state.ib == 0 && state.qb == 0 && state.lf == filtered(closed, 16384, 2), "zero block of periods 10 to 19");
+  }
+
+  // a seed whose first dumps come in the middle of a block: nothing is summed until the next start
+  {
+    const Model::LoopConfig config = quiet_loop(0x00026448);
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    for (int m = 5; m < 10; ++m) loop_step(state, config, m, 3000, 0);
+    check(state.lf == 1 << 22 && !state.block_active, "an end without a start closes nothing");
+    loop_step(state, config, 10, 123, 45);
+    check(state.block_active && state.ib == 123 && state.qb == 45, "a block starts at m = 10");
+  }
+
+  // sync in the middle of a block discards it, and the first synchronized block runs from BIT_POSITION for 20 periods
+  {
+    const Model::LoopConfig config = quiet_loop(0x00026448, 0x0002FFFF);
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    for (int m = 0; m < 4; ++m) loop_step(state, config, m, 800, 0);
+    state.track = true;
+    state.histogram[4] = 1;
+    state.best = 4;
+    state.best_count = 1;
+    const int32_t before = state.lf;
+    const Result sync = loop_step(state, config, 4, -800, 0);
+    check(sync.bit_sync && sync.bit_position == 4 && !state.block_active, "sync at m = 4 discards the block");
+    bool untouched = true;
+    for (int m = 5; m < 24; ++m) {
+      loop_step(state, config, m % 20, 700, 0);
+      untouched = untouched && state.lf == before && !state.block_active;
+    }
+    check(untouched, "no block between the sync and the next BIT_POSITION");
+    int64_t ib = 0, qb = 0;
+    bool open = true;
+    for (int k = 0; k < 19; ++k) {
+      loop_step(state, config, (4 + k) % 20, 600 + k, -k);
+      ib += 600 + k;
+      qb -= k;
+      open = open && state.block_active && state.lf == before;
+    }
+    check(open && state.ib == ib && state.qb == qb, "synchronized block sums IB %.0f QB %.0f", state.ib, state.qb);
+    loop_step(state, config, 3, 619, -19);
+    ib += 619;
+    qb -= 19;
+    // IB 12,190 and QB -190 have 14 bits
+    const int64_t u = std::abs(vectoring(ib << 6, qb << 6).angle);
+    check(state.ib == 12190 && !state.block_active && state.lf == filtered(before, u, 2),
+          "synchronized block closes at m = 3 with LF %.0f", state.lf);
+  }
+
+  // a dump that ends a block and synchronizes closes the block first
+  {
+    const Model::LoopConfig config = quiet_loop(0x00026448, 0x0002FFFF);
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    for (int m = 0; m < 9; ++m) loop_step(state, config, m, 900, 0);
+    state.track = true;
+    state.histogram[9] = 1;
+    state.best = 9;
+    state.best_count = 1;
+    const Result sync = loop_step(state, config, 9, -900, 0);
+    // IB 7,200 has 13 bits
+    const int64_t u = std::abs(vectoring(7200 << 7, 0).angle);
+    check(sync.bit_sync && sync.bit_position == 9 && state.lf == filtered(1 << 22, u, 2) && !state.block_active,
+          "the block of periods 0 to 9 closes before the sync at m = 9");
+    for (int m = 10; m < 29; ++m) loop_step(state, config, m % 20, 500, 0);
+    check(!state.block_active, "no block before m = 9 after the sync");
+    loop_step(state, config, 9, 500, 0);
+    check(state.block_active && state.ib == 500, "the first synchronized block starts at m = 9");
+  }
+}
+
+void test_lock_filter() {
+  // thresholds 200 and 200 with shift 1: a zero block moves LF halfway to 2^22
+  const Model::LoopConfig config = quiet_loop(0x0001C8C8);
+  const int32_t start[4] = {2359295, 2359296, 2359297, 2359298};
+  const int64_t after[4] = {3276799, 3276800, 3276800, 3276801};
+  const bool ok[4] = {true, false, false, false};
+  const bool bad[4] = {false, false, false, true};
+  for (int k = 0; k < 4; ++k) {
+    Model::LoopState state;
+    Model::loop_seed(state, 0, true);
+    state.lf = start[k];
+    const Result result = loop_step(state, config, 0, 0, 0);
+    check(state.lf == after[k] && state.ok == ok[k] && state.bad == bad[k] && result.phase_lock == ok[k],
+          "LF %.0f from %.0f against threshold 3,276,800", state.lf, start[k]);
+  }
+
+  // floor of a falling filter, a rising filter from 0, and flags held between blocks
+  {
+    const Model::LoopConfig narrow = quiet_loop(0x00036448);
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    for (int m = 0; m < 10; ++m) loop_step(state, narrow, m, -4000, 3000);
+    const int64_t u = std::abs(vectoring(640000, -480000).angle);
+    check(state.lf == (1 << 22) + floor_shift((u << 8) - (1 << 22), 3), "LF after a falling step %.0f", state.lf);
+
+    Model::LoopState rising;
+    Model::loop_seed(rising, 0, true);
+    rising.lf = 0;
+    loop_step(rising, narrow, 0, 0, 0);
+    check(rising.lf == (1 << 22) >> 3, "LF from 0 after a zero block %.0f", rising.lf);
+  }
+
+  // ok set at a block's end counts every dump until LOCK_TIME
+  {
+    Model::LoopConfig config = quiet_loop(0x0000FF01);
+    config.lock_time = 0x00010003;
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    Result result{};
+    for (int m = 0; m < 9; ++m) result = loop_step(state, config, m, 5000, 0);
+    check(!result.phase_lock && state.lock_count == 0, "no lock before the first block closes");
+    result = loop_step(state, config, 9, 5000, 0);
+    check(result.phase_lock && state.lock_count == 1 && !result.track, "lock count 1 at the block's end");
+    loop_step(state, config, 10, -5000, 0);
+    result = loop_step(state, config, 11, 5000, 0);
+    check(result.phase_lock && result.track, "track on the third dump with ok held");
+  }
+}
+
+void test_fll_pair() {
+  // FLL gain 1 in pull-in and no PLL, so each dump moves W by 256 phi
+  auto phi_of = [](Model::LoopState& state, const Model::LoopConfig& config, int ms, int ip, int qp) {
+    const int64_t before = state.w;
+    loop_step(state, config, ms, ip, qp);
+    return (state.w - before) / 256;
+  };
+  // a bit change with a small turn: cross -100,000 and dot -1,000,000, 20 bits, no scaling
+  const int64_t wide_flip = vectoring(-1000000, -100000).angle;
+  const int64_t narrow_flip = vectoring(1000000, 100000).angle;
+  check(std::fabs(wide_flip - (-32768.0 + std::atan2(0.1, 1.0) / (2 * kPi) * 65536.0)) <= 8.0,
+        "wide angle of the bit change %.0f", wide_flip);
+  check(std::fabs(narrow_flip - std::atan2(0.1, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "narrow angle %.0f", narrow_flip);
+  // a bit change with no turn: cross 0 and dot -1,000,000
+  const int64_t half = vectoring(-1000000, 0).angle;
+  check(half > 32760 && half <= 32768, "a zero cross with a negative dot is %.0f, a positive half turn", half);
+
+  const Model::LoopConfig wide = quiet_loop(0x00026448, 0x0200FFFF, 1);
+  const Model::LoopConfig narrow = quiet_loop(0x00026448, 0x0000FFFF, 1);
+  {
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    check(phi_of(state, wide, 0, 1000, 0) == 0, "phi 0 on the first dump");
+    check(phi_of(state, wide, 1, -1000, -100) == wide_flip, "wide pair at pull_ms 1 of 2");
+    // cross 100,000 and dot -1,000,000, negated
+    check(phi_of(state, wide, 2, 1000, 0) == vectoring(1000000, -100000).angle, "narrow pair at pull_ms 2 of 2");
+  }
+  {
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    phi_of(state, wide, 0, 1000, 0);
+    check(phi_of(state, wide, 1, -1000, 0) == half, "half-turn edge in the wide range");
+    check(phi_of(state, narrow, 2, 1000, 0) == vectoring(1000000, 0).angle, "half-turn edge in the narrow range");
+  }
+  {
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    check(phi_of(state, narrow, 0, 1000, 0) == 0 && phi_of(state, narrow, 1, -1000, -100) == narrow_flip,
+          "FLL_WIDE_TIME 0 keeps the narrow pair");
+  }
+  {
+    // in track the pair is narrow whatever pull_ms is
+    Model::LoopConfig config = wide;
+    config.fll_gain = 0x00010000;
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    state.track = true;
+    phi_of(state, config, 0, 1000, 0);
+    check(state.pull_ms == 0 && phi_of(state, config, 1, -1000, -100) == narrow_flip, "narrow pair in track");
+  }
+}
+
+// C/N0: the table from the specification's formula in long double with a secant search, and estimates by hand
+long double rho(long double a) {
+  const long double g = std::sqrt(2.0L / kPi) * std::exp(-a * a / 2) + a * std::erf(a / std::sqrt(2.0L));
+  return 10.0L * std::log10(g * g / (1.0L + a * a - g * g));
+}
+
+int bias_entry(int i) {
+  const long double r = 2.0L + (i + 0.5L) / 16.0L;
+  if (r <= rho(0.0L)) return -10240;
+  long double low = 1e-6L, high = 20.0L;
+  for (int step = 0; step < 200 && high - low > 1e-15L; ++step) {
+    const long double f_low = rho(low) - r, f_high = rho(high) - r;
+    long double next = high - f_high * (high - low) / (f_high - f_low);
+    if (!(next > low && next < high)) next = 0.5L * (low + high);
+    if (rho(next) < r)
+      low = next;
+    else
+      high = next;
+    const long double middle = 0.5L * (low + high);
+    if (rho(middle) < r)
+      low = middle;
+    else
+      high = middle;
+  }
+  const long double a = 0.5L * (low + high);
+  return static_cast<int>(std::lround(256.0L * (10.0L * std::log10(a * a / 2.0L) - r)));
+}
+
+int64_t hand_log(uint64_t u) {
+  int e = 63;
+  while (!((u >> e) & 1)) --e;
+  const uint64_t f = (e >= 6 ? u >> (e - 6) : u << (6 - e)) - 64;
+  return 197283 * e + std::llround(655360.0L * std::log10(1.0L + f / 64.0L));
+}
+
+int cn0_of(const std::vector<int>& prompts, uint32_t cn0_cfg) {
+  Model::LoopConfig config = quiet_loop(0x00026448);
+  config.cn0_cfg = cn0_cfg;
+  Model::LoopState state;
+  Model::loop_seed(state, 0, false);
+  Result result{};
+  for (size_t k = 0; k < prompts.size(); ++k) result = loop_step(state, config, static_cast<int>(k % 20), prompts[k], 77);
+  return result.cn0;
+}
+
+void test_cn0() {
+  const std::array<int16_t, 256>& table = cn0_bias_table();
+  int differ = 0;
+  for (int i = 0; i < 256; ++i) differ += table[i] != bias_entry(i);
+  check(differ == 0, "%.0f entries of B differ from the long double secant search", differ);
+  check(table[0] == -10240 && table[6] == -10240 && table[7] == -3585 && table[8] == -2953 && table[80] == -832 &&
+            table[100] == -792 && table[255] == -771,
+        "B end points and entries");
+  bool rising = true;
+  for (int i = 8; i < 256; ++i) rising = rising && table[i] >= table[i - 1];
+  check(rising && table[255] >= -771, "B rises to -771");
+
+  // four dumps of CN0_LOG 2
+  check(cn0_of({500, -500, 500, -500}, 2) == 255, "den = 0 gives 255");
+  check(cn0_of({0, 0, 0, 0}, 2) == 0, "num = 0 gives 0");
+  check(cn0_of({100, 101, 100, 101}, 2) == 255, "a large ratio clamps at 255");
+  check(cn0_of({100, -100, 0, 0}, 2) == 0, "a ratio below 2 dB clamps at 0");
+
+  // S1 1,000, S2 300,000: num 1,000,000 and den 200,000, offset -100
+  const int64_t r = hand_log(1000000) - hand_log(200000);
+  const int64_t i = std::clamp<int64_t>((r - 131072) >> 12, 0, 255);
+  const int64_t expected = (r + 256 * -832 + 30 * 65536 + 256 * -100 + 8192) >> 14;
+  check(i == 80 && expected == 134, "hand estimate: index %.0f value %.0f", i, expected);
+  check(cn0_of({300, 100, -200, 400}, 0xFF9C0002) == expected, "estimate %.0f against the hand value 134",
+        cn0_of({300, 100, -200, 400}, 0xFF9C0002));
+  check(cn0_of({300, 100, -200}, 0xFF9C0002) == 0, "no estimate before 2^w dumps");
+
+  Driver d(std::vector<uint8_t>(4096, 0));
+  d.write(kPullInCfg, 0xAB123456);
+  check(d.read(kPullInCfg) == 0xAB123456, "PULL_IN_CFG keeps FLL_WIDE_TIME");
+}
+
 // twelve channels for one simulated second, without the signal generation
 void test_speed() {
   std::mt19937_64 random(4);
@@ -814,6 +1121,10 @@ int main() {
   test_measurement();
   test_same_cycle();
   test_hits();
+  test_lock_blocks();
+  test_lock_filter();
+  test_fll_pair();
+  test_cn0();
   test_speed();
   test_dpi();
   std::printf("%d passed, %d failed\n", passed, failed);
