@@ -250,8 +250,8 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x028
      - ``LOCK_CFG``
      - RW
-     - 0x0002_6448
-     - [7:0] ``LOCK_THRESHOLD`` and [15:8] ``LOSS_THRESHOLD``, in 2^-10 cycle, [19:16] ``LOCK_SHIFT``
+     - 0x0012_6448
+     - [7:0] ``LOCK_THRESHOLD`` and [15:8] ``LOSS_THRESHOLD``, in 2^-10 cycle, [19:16] ``LOCK_SHIFT``, [23:20] ``SYNC_SHIFT``
    * - 0x02C
      - ``LOCK_TIME``
      - RW
@@ -469,7 +469,7 @@ The engine holds for each channel a loop state that a start seeds and every dump
 Seeding
 ~~~~~~~
 
-A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filter ``LF = 2^22`` (a quarter turn) with ``ok = bad = 0``, no block in progress (``block_active = 0``, ``IB = QB = 0``), the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. It also records whether the start has data bits. The loop registers (``IF_STEP``, ``PLL_PULL_IN``, ``PLL_TRACK``, ``FLL_GAIN``, ``DLL_GAIN``, ``LOCK_CFG``, ``LOCK_TIME``, ``PULL_IN_CFG`` and ``CN0_CFG``) can be written only while every channel is idle. A write while any channel is busy is refused with ``PSLVERR`` and changes nothing, so every dump of a run uses the same values and the results never depend on the order in which the engine serves the channels.
+A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filter ``LF = 2^22`` (a quarter turn) with ``ok = bad = 0``, no block in progress (``block_active = 0``, ``IB = QB = IH = QH = 0``), the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. It also records whether the start has data bits. The loop registers (``IF_STEP``, ``PLL_PULL_IN``, ``PLL_TRACK``, ``FLL_GAIN``, ``DLL_GAIN``, ``LOCK_CFG``, ``LOCK_TIME``, ``PULL_IN_CFG`` and ``CN0_CFG``) can be written only while every channel is idle. A write while any channel is busy is refused with ``PSLVERR`` and changes nothing, so every dump of a run uses the same values and the results never depend on the order in which the engine serves the channels.
 
 The code step of a start is ``R0 = 2^28 + aid(C0 - IF_STEP)``, with ``aid(d) = (sign_extend(d) x 43,577) >> 26`` for a 32-bit difference ``d`` read as signed. 43,577 is 2^26 / 1,540 rounded, so ``aid`` scales a carrier Doppler step to the code Doppler step.
 
@@ -496,7 +496,7 @@ Discriminators
 For a dump with sums ``IE, QE, IP, QP, IL, QL``:
 
 - PLL: with ``(a, b) = (IP, QP)``, negated both when ``IP < 0``, ``theta = z`` of ``vector(scale(a, b))``. It lies within a quarter turn.
-- FLL: ``cross = IPp QP - QPp IP`` and ``dot = IPp IP + QPp QP`` (signed, 38 bits), and ``phi = z`` of ``vector(scale(a, b))`` with ``(a, b) = (dot, cross)``. In pull-in, while ``pull_ms`` (before this dump's increment) is below ``FLL_WIDE_TIME``, the pair is taken as it is, so ``phi`` covers the whole turn and the FLL pulls in errors of up to 500 Hz, but a data bit change between the two dumps reads as a half turn. Otherwise the pair is negated both when ``dot < 0``, so ``phi`` lies within a quarter turn, ignores a data bit change and pulls in errors of up to 250 Hz. At the edge of either range the sign of ``phi`` follows the sign of ``cross``, as ``vector`` defines it (a zero ``cross`` with a negative ``dot`` reads as a positive half turn in the wide range). After a start the first dump has ``IPp = QPp = 0``, so ``phi = 0``.
+- FLL: ``cross = IPp QP - QPp IP`` and ``dot = IPp IP + QPp QP`` (signed, 38 bits), and ``phi = z`` of ``vector(scale(a, b))`` with ``(a, b) = (dot, cross)``. In pull-in, while ``pull_ms`` (before this dump's increment) is below ``FLL_WIDE_TIME`` and the start has data bits, the pair is taken as it is, so ``phi`` covers the whole turn and the FLL pulls in errors of up to 500 Hz, but a data bit change between the two dumps reads as a half turn. A channel without data bits never takes the wide range, because SBAS symbols change far more often than GPS bits. Otherwise the pair is negated both when ``dot < 0``, so ``phi`` lies within a quarter turn, ignores a data bit change and pulls in errors of up to 250 Hz. At the edge of either range the sign of ``phi`` follows the sign of ``cross``, as ``vector`` defines it (a zero ``cross`` with a negative ``dot`` reads as a positive half turn in the wide range). After a start the first dump has ``IPp = QPp = 0``, so ``phi = 0``.
 - DLL: ``(ie, qe, il, ql) = scale(IE, QE, IL, QL)``, with ``(ie, qe)`` negated both when ``ie < 0`` and ``(il, ql)`` likewise. ``EM`` and ``LM`` are the magnitudes ``x_N`` of ``vector(ie, qe)`` and ``vector(il, ql)``, and ``D = divide(EM - LM, EM + LM)``.
 
 Loop filters
@@ -531,9 +531,11 @@ The lock detector works on the prompt summed coherently over a block of periods,
      - ``m = BIT_POSITION``
      - ``m = (BIT_POSITION + 19) mod 20``
 
-A dump that starts a block sets ``IB = IP``, ``QB = QP`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB`` and ``QP`` to ``QB`` (23-bit signed) while ``block_active``. A dump that ends a block while ``block_active`` closes it and clears ``block_active``, and so does the dump that synchronizes the channel (see Bit synchronization), which discards the block in progress, so the first synchronized block starts at the next ``m = BIT_POSITION``. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0. The block step of a dump acts before its bit synchronization step, so a dump that both ends a block and synchronizes the channel closes that block first.
+A dump that starts a block sets ``IB = IP``, ``QB = QP`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB`` and ``QP`` to ``QB`` (23-bit signed) while ``block_active``. Before bit sync, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
 
-When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``u = |z|`` of ``vector(scale(a, b))``, the block's phase error in 2^-16 cycle (0 to 16,384), or ``u = 16,384`` when ``IB = QB = 0``. With ``s = LOCK_SHIFT`` the lock filter becomes ``LF' = LF + (((u << 8) - LF) >> s)`` (24-bit signed, never negative), and then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis.
+A 10-period block may hold a data bit edge at an unknown period. When it closes, its sums are compared with the sums that a bit change after the fifth period would give, ``DI = 2 IH - IB`` and ``DQ = 2 QH - QB``, and when ``DI^2 + DQ^2 > IB^2 + QB^2`` the block takes ``(IB, QB) = (DI, DQ)`` (48-bit unsigned squares, 24-bit signed ``DI`` and ``DQ``). A bit edge then costs at most half of the block's amplitude, and on noise alone the choice by magnitude leaves the phase error as evenly spread as before. Blocks of 1 and 20 periods are taken as they are.
+
+When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``u = |z|`` of ``vector(scale(a, b))``, the block's phase error in 2^-16 cycle (0 to 16,384), or ``u = 16,384`` when ``IB = QB = 0``. With ``s = LOCK_SHIFT`` for a block of 10 periods, ``s = SYNC_SHIFT`` for a block of 20 periods and ``s = min(LOCK_SHIFT + 3, 15)`` for a block of one period, the lock filter becomes ``LF' = LF + (((u << 8) - LF) >> s)`` (24-bit signed, never negative), and then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
@@ -550,7 +552,7 @@ On dumps that find the channel already synchronized: when ``m = BIT_POSITION``, 
 C/N0
 ~~~~
 
-Every dump adds ``|IP|`` to ``S1`` and ``IP^2`` to ``S2`` and counts ``cn0_count``. When ``cn0_count`` reaches ``2^w`` with ``w = min(CN0_LOG, 10)``, the estimate is made and ``S1``, ``S2`` and ``cn0_count`` return to 0. The estimator compares the mean magnitude of the in-phase prompt with its mean power, which ignores data bits and a static phase error. With ``num = S1^2`` and ``den = (S2 << w) - S1^2`` (never negative), ``CN0`` becomes 0 when ``num = 0``, 255 when ``den = 0`` and ``num > 0``, and otherwise
+Every dump adds ``|IP|`` to ``S1`` and ``IP^2`` to ``S2`` and counts ``cn0_count``. When ``cn0_count`` reaches ``2^w`` with ``w = min(max(CN0_LOG, 8), 10)``, the estimate is made and ``S1``, ``S2`` and ``cn0_count`` return to 0. The estimator compares the mean magnitude of the in-phase prompt with its mean power, which ignores data bits. A phase error ``phi`` lowers it by ``20 log10(cos phi)`` dB (0.46 dB at 18 degrees). ``S1`` and ``S2`` are 27 and 44 bits wide. With ``num = S1^2`` and ``den = (S2 << w) - S1^2`` (54-bit, never negative), ``CN0`` becomes 0 when ``num = 0``, 255 when ``den = 0`` and ``num > 0``, and otherwise
 
 ``r = L(num) - L(den)``
 
@@ -558,7 +560,7 @@ Every dump adds ``|IP|`` to ``S1`` and ``IP^2`` to ``S2`` and counts ``cn0_count
 
 in steps of 0.25 dB-Hz. ``L(u)`` is ``10 log10(u)`` in units of 2^-16 dB: with ``e`` the index of the highest set bit of ``u`` and ``f`` the six bits below it (``floor(u x 2^(6 - e)) - 64``), ``L(u) = 197,283 e + T[f]`` with ``T[f] = round(655,360 log10(1 + f / 64))``. ``CN0`` keeps its value between estimates and reads 0 before the first one.
 
-``B`` is a constant table of 256 signed 16-bit entries in 1/256 dB that removes the estimator's bias. For a prompt ``I = A d + n`` with a data sign ``d`` and Gaussian noise ``n`` of variance 1, ``E|I| = g(A) = sqrt(2 / pi) exp(-A^2 / 2) + A erf(A / sqrt(2))`` and ``E[I^2] = 1 + A^2``, so ``r`` tends to ``rho(A) = 10 log10(g(A)^2 / (1 + A^2 - g(A)^2))`` dB, while the carrier to noise density in one period is ``10 log10(A^2 / 2)`` dB. ``rho`` rises from 2.43 dB at ``A = 0`` and approaches ``10 log10(A^2)``. For entry ``i`` let ``r_i = 2 + (i + 0.5) / 16`` dB. When ``r_i`` is at most ``rho(0)``, ``B[i] = -10,240`` (-40 dB). Otherwise ``A_i`` is the root of ``rho(A_i) = r_i`` and ``B[i] = round(256 (10 log10(A_i^2 / 2) - r_i))``. The entries approach -771 (-3.01 dB) from above, and ``i`` saturates at 255 (``r`` of 18 dB, about 45 dB-Hz before ``CN0_OFFSET``), where the remaining bias is below 0.01 dB. ``CN0_OFFSET`` takes up the losses of the 2-bit samples and the 3-bit carrier, which the table does not model.
+``B`` is a constant table of 256 signed 16-bit entries in 1/256 dB that removes the estimator's bias. For a prompt ``I = A d + n`` with a data sign ``d`` and Gaussian noise ``n`` of variance 1, ``E|I| = g(A) = sqrt(2 / pi) exp(-A^2 / 2) + A erf(A / sqrt(2))`` and ``E[I^2] = 1 + A^2``, so ``r`` tends to ``rho(A) = 10 log10(g(A)^2 / (1 + A^2 - g(A)^2))`` dB, while the carrier to noise density in one period is ``10 log10(A^2 / 2)`` dB. ``rho`` rises from 2.43 dB at ``A = 0`` and approaches ``10 log10(A^2)``. For entry ``i`` let ``r_i = 2 + (i + 0.5) / 16`` dB. When ``r_i`` is at most ``rho(0)``, ``B[i] = -10,240`` (-40 dB). Otherwise ``A_i`` is the root of ``rho(A_i) = r_i`` and ``B[i] = round(256 (10 log10(A_i^2 / 2) - r_i))``, rounded half away from zero, with the root found in double precision to within 10^-12. The entries approach -771 (-3.01 dB) from below, and ``i`` saturates at 255 (``r`` of 18 dB, about 45 dB-Hz before ``CN0_OFFSET``), where the remaining bias is below 0.01 dB. ``CN0_OFFSET`` takes up the losses of the 2-bit samples and the 3-bit carrier, which the table does not model.
 
 Outcome of a dump
 ~~~~~~~~~~~~~~~~~
