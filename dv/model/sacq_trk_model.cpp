@@ -263,7 +263,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   int64_t fll_pair[2] = {wrap(state.ip_prev * ip + state.qp_prev * qp, 38),
                          wrap(state.ip_prev * qp - state.qp_prev * ip, 38)};
   // the whole turn early in pull-in, a quarter turn that ignores bit changes after it
-  const bool wide = !was_track && state.pull_ms < ((config.pull_in_cfg >> 24) & 0xff);
+  const bool wide = !was_track && !state.no_bits && state.pull_ms < ((config.pull_in_cfg >> 24) & 0xff);
   if (!wide && fll_pair[0] < 0) {
     fll_pair[0] = -fll_pair[0];
     fll_pair[1] = -fll_pair[1];
@@ -313,9 +313,24 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     state.ib = static_cast<int32_t>(wrap(state.ib + ip, 23));
     state.qb = static_cast<int32_t>(wrap(state.qb + qp, 23));
   }
+  const bool ten_periods = !state.no_bits && !was_synced;
+  if (ten_periods && m % 10 == 4) {
+    state.ih = state.ib;
+    state.qh = state.qb;
+  }
   if (block_end && state.block_active) {
     state.block_active = false;
-    const int shift = (config.lock_cfg >> 16) & 0xf;
+    // a bit change after the fifth period, when that gives the larger sum
+    if (ten_periods) {
+      const int64_t di = 2 * int64_t{state.ih} - state.ib, dq = 2 * int64_t{state.qh} - state.qb;
+      const int64_t ib = state.ib, qb = state.qb;
+      if (di * di + dq * dq > ib * ib + qb * qb) {
+        state.ib = static_cast<int32_t>(di);
+        state.qb = static_cast<int32_t>(dq);
+      }
+    }
+    const int lock_shift = (config.lock_cfg >> 16) & 0xf;
+    const int shift = state.no_bits ? std::min(lock_shift + 3, 15) : was_synced ? (config.lock_cfg >> 20) & 0xf : lock_shift;
     const int64_t lock_threshold = config.lock_cfg & 0xff;
     const int64_t loss_threshold = (config.lock_cfg >> 8) & 0xff;
     const int64_t error = int64_t{block_error(state.ib, state.qb)} << 8;
@@ -385,7 +400,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   state.s1 += magnitude(ip);
   state.s2 += static_cast<uint64_t>(ip * ip);
   ++state.cn0_count;
-  const int w = std::min<int>(config.cn0_cfg & 0xf, 10);
+  const int w = std::clamp<int>(config.cn0_cfg & 0xf, 8, 10);
   if (state.cn0_count >= (1u << w)) {
     const uint64_t num = state.s1 * state.s1;
     const uint64_t den = (state.s2 << w) - num;
@@ -884,7 +899,7 @@ void Model::apply_write(uint64_t n, const Write& write) {
       dll_gain_ = data;
       break;
     case kLockCfg:
-      lock_cfg_ = data & 0xfffff;
+      lock_cfg_ = data & 0xffffff;
       break;
     case kLockTime:
       lock_time_ = data;

@@ -29,7 +29,7 @@ constexpr uint32_t kPllPullInReset = 0xFFFF5F53u;
 constexpr uint32_t kPllTrackReset = 0xFFFF2D39u;
 constexpr uint32_t kFllGainReset = 0x00002900u;
 constexpr uint32_t kDllGainReset = 0x041A0833u;
-constexpr uint32_t kLockCfgReset = 0x00026448u;
+constexpr uint32_t kLockCfgReset = 0x00126448u;
 constexpr uint32_t kLockTimeReset = 0x001E0028u;
 constexpr uint32_t kPullInCfgReset = 0x3C080BB8u;
 constexpr uint32_t kCn0CfgReset = 0x0000000Au;
@@ -356,6 +356,7 @@ struct Model::LoopState {
   bool ok = false, bad = false;
   bool block_active = false;
   int32_t ib = 0, qb = 0;
+  int32_t ih = 0, qh = 0;
   uint32_t pull_ms = 0, lock_count = 0, loss_count = 0;
   bool track = false;
   std::array<uint8_t, 20> histogram{};

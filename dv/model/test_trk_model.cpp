@@ -807,11 +807,12 @@ void test_lock_blocks() {
     Model::loop_seed(state, 0, true);
     check(state.lf == 1 << 22 && !state.ok && !state.bad && !state.block_active, "seed of the lock filter");
     loop_step(state, config, 0, -40000, 30000);
-    const int64_t first = filtered(1 << 22, u_tilted, 2);
+    // one-period blocks filter with LOCK_SHIFT + 3
+    const int64_t first = filtered(1 << 22, u_tilted, 5);
     check(state.lf == first && !state.block_active, "no-bits block of one period gives LF %.0f, expected %.0f", state.lf,
           first);
     loop_step(state, config, 7, 0, 0);
-    check(state.lf == filtered(first, 16384, 2), "no-bits zero block gives LF %.0f", state.lf);
+    check(state.lf == filtered(first, 16384, 5), "no-bits zero block gives LF %.0f", state.lf);
   }
 
   // with data bits before sync: blocks of periods 0 to 9 and 10 to 19
@@ -832,9 +833,23 @@ void test_lock_blocks() {
     check(state.ib == 10045 && state.qb == 450 && !state.block_active && state.lf == closed,
           "block of periods 0 to 9 closes with LF %.0f, expected %.0f", state.lf, closed);
 
-    // a block of equal and opposite halves sums to zero, so u is a quarter turn
+    // equal and opposite halves read as a bit change after the fifth period: IH 2,500, D 5,000 with 13 bits
     for (int m = 10; m < 20; ++m) loop_step(state, config, m, m < 15 ? 500 : -500, 0);
-    check(state.ib == 0 && state.qb == 0 && state.lf == filtered(closed, 16384, 2), "zero block of periods 10 to 19");
+    const int64_t u_turned = std::abs(vectoring(5000 << 7, 0).angle);
+    check(state.ih == 2500 && state.ib == 5000 && state.qb == 0 && state.lf == filtered(closed, u_turned, 2),
+          "block of periods 10 to 19 with a bit change after the fifth takes D");
+
+    // a bit change after the fourth period: B = 2,000 x (4 - 6), IH = 2,000 x (4 - 1), D = 16,000, so D wins
+    for (int m = 0; m < 10; ++m) loop_step(state, config, m, m < 4 ? 2000 : -2000, 100);
+    check(state.ih == 6000 && state.ib == 16000 && state.qb == 0, "D of a bit change after the fourth period");
+
+    // after the second period B = 2,000 x (2 - 8) is larger than D = 8,000, so B stays
+    for (int m = 10; m < 20; ++m) loop_step(state, config, m, m < 12 ? 2000 : -2000, 100);
+    check(state.ih == -2000 && state.ib == -12000 && state.qb == 1000, "B of a bit change after the second period");
+
+    // the same magnitudes keep B: B = (10,000, 0) and D = (-10,000, 0) after a constant block
+    for (int m = 10; m < 20; ++m) loop_step(state, config, m, 1000, 0);
+    check(state.ib == 10000 && state.qb == 0, "a tie keeps B");
   }
 
   // a seed whose first dumps come in the middle of a block: nothing is summed until the next start
@@ -850,7 +865,7 @@ void test_lock_blocks() {
 
   // sync in the middle of a block discards it, and the first synchronized block runs from BIT_POSITION for 20 periods
   {
-    const Model::LoopConfig config = quiet_loop(0x00026448, 0x0002FFFF);
+    const Model::LoopConfig config = quiet_loop(0x00126448, 0x0002FFFF);
     Model::LoopState state;
     Model::loop_seed(state, 0, false);
     for (int m = 0; m < 4; ++m) loop_step(state, config, m, 800, 0);
@@ -881,7 +896,8 @@ void test_lock_blocks() {
     qb -= 19;
     // IB 12,190 and QB -190 have 14 bits
     const int64_t u = std::abs(vectoring(ib << 6, qb << 6).angle);
-    check(state.ib == 12190 && !state.block_active && state.lf == filtered(before, u, 2),
+    // 20-period blocks filter with SYNC_SHIFT
+    check(state.ib == 12190 && !state.block_active && state.lf == filtered(before, u, 1),
           "synchronized block closes at m = 3 with LF %.0f", state.lf);
   }
 
@@ -908,19 +924,20 @@ void test_lock_blocks() {
 }
 
 void test_lock_filter() {
-  // thresholds 200 and 200 with shift 1: a zero block moves LF halfway to 2^22
-  const Model::LoopConfig config = quiet_loop(0x0001C8C8);
-  const int32_t start[4] = {2359295, 2359296, 2359297, 2359298};
-  const int64_t after[4] = {3276799, 3276800, 3276800, 3276801};
+  // thresholds 132 and 132 with shift 1, so one-period blocks shift by 4: a zero block moves LF a sixteenth
+  // of the way to 2^22, and 132 x 2^14 = 2,162,688
+  const Model::LoopConfig config = quiet_loop(0x00018484);
+  const int32_t start[4] = {2027246, 2027247, 2027248, 2027249};
+  const int64_t after[4] = {2162687, 2162688, 2162689, 2162689};
   const bool ok[4] = {true, false, false, false};
-  const bool bad[4] = {false, false, false, true};
+  const bool bad[4] = {false, false, true, true};
   for (int k = 0; k < 4; ++k) {
     Model::LoopState state;
     Model::loop_seed(state, 0, true);
     state.lf = start[k];
     const Result result = loop_step(state, config, 0, 0, 0);
     check(state.lf == after[k] && state.ok == ok[k] && state.bad == bad[k] && result.phase_lock == ok[k],
-          "LF %.0f from %.0f against threshold 3,276,800", state.lf, start[k]);
+          "LF %.0f from %.0f against threshold 2,162,688", state.lf, start[k]);
   }
 
   // floor of a falling filter, a rising filter from 0, and flags held between blocks
@@ -936,7 +953,7 @@ void test_lock_filter() {
     Model::loop_seed(rising, 0, true);
     rising.lf = 0;
     loop_step(rising, narrow, 0, 0, 0);
-    check(rising.lf == (1 << 22) >> 3, "LF from 0 after a zero block %.0f", rising.lf);
+    check(rising.lf == (1 << 22) >> 6, "LF from 0 after a zero block %.0f", rising.lf);
   }
 
   // ok set at a block's end counts every dump until LOCK_TIME
@@ -1006,6 +1023,13 @@ void test_fll_pair() {
     phi_of(state, config, 0, 1000, 0);
     check(state.pull_ms == 0 && phi_of(state, config, 1, -1000, -100) == narrow_flip, "narrow pair in track");
   }
+  {
+    // a start without data bits never takes the wide pair
+    Model::LoopState state;
+    Model::loop_seed(state, 0, true);
+    check(phi_of(state, wide, 0, 1000, 0) == 0 && phi_of(state, wide, 1, -1000, -100) == narrow_flip,
+          "narrow pair without data bits");
+  }
 }
 
 // C/N0: the table from the specification's formula in long double with a secant search, and estimates by hand
@@ -1043,13 +1067,16 @@ int64_t hand_log(uint64_t u) {
   return 197283 * e + std::llround(655360.0L * std::log10(1.0L + f / 64.0L));
 }
 
+// the prompts repeat 64 times, so S1 and S2 grow by 64 and a ratio taken at 2^8 dumps equals the one of
+// the four prompts at 2^2
 int cn0_of(const std::vector<int>& prompts, uint32_t cn0_cfg) {
   Model::LoopConfig config = quiet_loop(0x00026448);
   config.cn0_cfg = cn0_cfg;
   Model::LoopState state;
   Model::loop_seed(state, 0, false);
   Result result{};
-  for (size_t k = 0; k < prompts.size(); ++k) result = loop_step(state, config, static_cast<int>(k % 20), prompts[k], 77);
+  for (size_t k = 0; k < 64 * prompts.size(); ++k)
+    result = loop_step(state, config, static_cast<int>(k % 20), prompts[k % prompts.size()], 77);
   return result.cn0;
 }
 
@@ -1065,20 +1092,21 @@ void test_cn0() {
   for (int i = 8; i < 256; ++i) rising = rising && table[i] >= table[i - 1];
   check(rising && table[255] >= -771, "B rises to -771");
 
-  // four dumps of CN0_LOG 2
+  // 256 dumps of CN0_LOG 2, which acts as 8
   check(cn0_of({500, -500, 500, -500}, 2) == 255, "den = 0 gives 255");
   check(cn0_of({0, 0, 0, 0}, 2) == 0, "num = 0 gives 0");
   check(cn0_of({100, 101, 100, 101}, 2) == 255, "a large ratio clamps at 255");
   check(cn0_of({100, -100, 0, 0}, 2) == 0, "a ratio below 2 dB clamps at 0");
 
-  // S1 1,000, S2 300,000: num 1,000,000 and den 200,000, offset -100
+  // S1 64 x 1,000, S2 64 x 300,000: num and den are 2^12 times 1,000,000 and 200,000, offset -100
   const int64_t r = hand_log(1000000) - hand_log(200000);
   const int64_t i = std::clamp<int64_t>((r - 131072) >> 12, 0, 255);
   const int64_t expected = (r + 256 * -832 + 30 * 65536 + 256 * -100 + 8192) >> 14;
   check(i == 80 && expected == 134, "hand estimate: index %.0f value %.0f", i, expected);
   check(cn0_of({300, 100, -200, 400}, 0xFF9C0002) == expected, "estimate %.0f against the hand value 134",
         cn0_of({300, 100, -200, 400}, 0xFF9C0002));
-  check(cn0_of({300, 100, -200}, 0xFF9C0002) == 0, "no estimate before 2^w dumps");
+  check(cn0_of({300, 100, -200}, 0xFF9C0002) == 0, "no estimate before 2^8 dumps");
+  check(cn0_of({300, 100, -200, 400}, 0xFF9C000F) == 0, "CN0_LOG 15 acts as 10, so no estimate after 256 dumps");
 
   Driver d(std::vector<uint8_t>(4096, 0));
   d.write(kPullInCfg, 0xAB123456);
