@@ -232,3 +232,72 @@ The tracking plan was reviewed in the same way before its specification (TR-01 t
      - low
      - The millisecond in the bit and ``m`` come from the channel's own modulo-20 counter.
      - None, the wrap takes 49.7 days of simulation
+
+Loop rework
+-----------
+
+The lock detector, the C/N0 estimator and the pull-in FLL were changed after the first tracking measurements, and the changed specification was reviewed in the same way before its RTL was written. The reviewer worked the cases with a floating-point model of one channel's dumps, without the DLL, the 2-bit samples and the arithmetic rounding, so the figures below are that model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TL-01
+     - A data bit edge inside a 10-period block before bit sync. With a bit change near the middle of the block the block sum is noise, and the lock filter jumps by a quarter of a noise reading. At 35 dB-Hz the filter then sits near the lock threshold, lock restarts on about half the bits, and pull-in within 500 ms falls to about 75% after the sample losses.
+     - high
+     - The block keeps the sum of its first five periods, and at its close takes the sum that a bit change after the fifth period would give when that sum is larger. A bit edge then costs at most half the block's amplitude.
+     - ``model_trk_unit`` (both choices and the tie), ``make tracking`` (pull-in)
+   * - TL-02
+     - The signal is removed from a synchronized channel. With 20-period blocks and the 10-period filter shift, the filter crosses the loss threshold after about five blocks, and with ``LOSS_TIME`` the loss is reported later than 200 ms in about a quarter of the trials.
+     - high
+     - Blocks of 20 periods filter with their own shift, ``LOCK_CFG.SYNC_SHIFT``, chosen with the other loop values on the model.
+     - ``model_trk_unit``, ``make tracking`` (loss)
+   * - TL-03
+     - Noise only, a channel with data bits. With the provisional values, 20% of noise starts reach track within 3 s.
+     - medium
+     - The lock settings are chosen on the model with the noise-only lock rate printed beside the targets, and the rate is listed with the measured figures.
+     - ``make tracking`` (noise-only lock rate)
+   * - TL-04
+     - A channel without data bits judges 1 ms blocks. Their mean phase error at 30 dB-Hz is above the lock threshold, so such a channel does not lock at 30 dB-Hz, and a carrier 500 Hz off reads as in phase.
+     - medium
+     - One-period blocks filter with ``LOCK_SHIFT + 3``. The limits of channels without data bits are stated in the specification and the known issues, because the targets are set for GPS signals with data.
+     - ``model_trk_unit`` (one-period blocks)
+   * - TL-05
+     - Bit sync is declared with a block in progress. The text said the sync dump both closed and discarded the block.
+     - medium
+     - The sync dump clears the block without closing it, and ``LF``, ``ok`` and ``bad`` keep their values.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - TL-06
+     - The provisional ``CN0_OFFSET`` of 0 leaves every estimate about 0.8 dB low, the losses of the 2-bit samples and the 3-bit carrier.
+     - medium
+     - ``CN0_OFFSET`` is chosen on the model.
+     - ``make tracking`` (C/N0)
+   * - TL-07
+     - The changed specification was ahead of the model, the RTL and the testbench register map.
+     - medium
+     - The specification, model, RTL and testbench change together, and the register header is checked against the specification's tables.
+     - ``sw_trk_regs_header``, ``trk_registers``
+   * - TL-08
+     - The text said the C/N0 estimator ignores a static phase error, but it uses the in-phase prompt only, so a phase error lowers it by ``20 log10(cos phi)``.
+     - low
+     - The text states the effect.
+     - None, a wording fault
+   * - TL-09
+     - Two entries of the bias table lie within 0.003 of a rounding step, so a loose root search could give another table than the RTL's.
+     - low
+     - The rounding and the precision of the root are stated, and the model computes the table itself from the formula.
+     - ``model_trk_unit`` (the table against a second search in long double), ``trk_loop_unit``
+   * - TL-10
+     - The widths of ``S1``, ``S2``, ``num`` and ``den`` were not given, and a short C/N0 window breaks the bias table, which assumes many dumps.
+     - low
+     - The widths are stated and the window is at least 2^8 dumps.
+     - ``model_trk_unit``
+   * - TL-11
+     - The wide FLL on an SBAS channel, whose 2 ms symbols change on a quarter of the dumps, pushes the frequency toward 125 Hz.
+     - low
+     - Only starts with data bits take the wide range.
+     - ``model_trk_unit``
