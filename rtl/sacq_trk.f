@@ -28,5 +28,6 @@ rtl/trk/sacq_trk_cordic.v
 rtl/trk/sacq_trk_scale.v
 rtl/trk/sacq_trk_log.v
 rtl/trk/sacq_trk_log_table.v
+rtl/trk/sacq_trk_cn0_table.v
 rtl/trk/sacq_trk_power.v
 rtl/trk/sacq_trk.v

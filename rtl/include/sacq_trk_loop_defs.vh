@@ -19,6 +19,7 @@ localparam [STATE_CODE_W-1:0] ST_UPDATE = 4'd11;
 localparam [STATE_CODE_W-1:0] ST_CN0 = 4'd12;
 localparam [STATE_CODE_W-1:0] ST_WRITE = 4'd13;
 localparam [STATE_CODE_W-1:0] ST_RESULT = 4'd14;
+localparam [STATE_CODE_W-1:0] ST_BLOCK = 4'd15;
 localparam integer STEP_COUNT_W = 5;
 
 // state RAM words
@@ -33,11 +34,11 @@ localparam integer SHIFT_W = 5;
 
 // loop state fields
 localparam integer COUNTER_W = 16;
-localparam integer LD_W = LOCK_W;
 localparam integer COUNT_CN0_W = CN0_LOG_MAX + 1;
 
-// scaler inputs and narrowband power
+// scaler inputs, block pair and prompt power
 localparam integer VALUE_W = 38;
-localparam integer NBP_W = 36;
+localparam integer PAIR_W = BLOCK_SUM_W + 2;
+localparam integer POWER_W = 35;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -17,8 +17,14 @@ module sacq_trk_loop_state (
     w,
     ipp,
     qpp,
-    ld,
-    lp,
+    lf,
+    ok,
+    bad,
+    block_active,
+    ib,
+    qb,
+    ih,
+    qh,
     pull,
     lock_count,
     loss_count,
@@ -42,10 +48,16 @@ module sacq_trk_loop_state (
     prompt_write,
     ipp_next,
     qpp_next,
-    ld_write,
-    ld_next,
-    lp_write,
-    lp_next,
+    block_write,
+    block_active_next,
+    ib_next,
+    qb_next,
+    ih_next,
+    qh_next,
+    lf_write,
+    lf_next,
+    ok_next,
+    bad_next,
     lock_write,
     pull_next,
     lock_count_next,
@@ -90,21 +102,27 @@ module sacq_trk_loop_state (
   localparam integer W_LSB = 0;
   localparam integer IPP_LSB = W_LSB + FREQ_W;
   localparam integer QPP_LSB = IPP_LSB + ACC_W;
-  localparam integer LD_LSB = QPP_LSB + ACC_W;
-  localparam integer LP_LSB = LD_LSB + LD_W;
-  localparam integer PULL_LSB = LP_LSB + LD_W;
+  localparam integer LF_LSB = QPP_LSB + ACC_W;
+  localparam integer PULL_LSB = LF_LSB + LOCK_FILTER_W;
   localparam integer LOCK_COUNT_LSB = PULL_LSB + COUNTER_W;
   localparam integer LOSS_COUNT_LSB = LOCK_COUNT_LSB + COUNTER_W;
   localparam integer TRACK_BIT = LOSS_COUNT_LSB + COUNTER_W;
   localparam integer SYNCED_BIT = TRACK_BIT + 1;
   localparam integer NO_BITS_BIT = SYNCED_BIT + 1;
   localparam integer ACTIVE_BIT = NO_BITS_BIT + 1;
-  localparam integer BEST_LSB = ACTIVE_BIT + 1;
+  localparam integer OK_BIT = ACTIVE_BIT + 1;
+  localparam integer BAD_BIT = OK_BIT + 1;
+  localparam integer BLOCK_BIT = BAD_BIT + 1;
+  localparam integer BEST_LSB = BLOCK_BIT + 1;
   localparam integer BEST_COUNT_LSB = BEST_LSB + MS_W;
   localparam integer SECOND_LSB = BEST_COUNT_LSB + HIST_W;
   localparam integer BIT_SUM_LSB = SECOND_LSB + HIST_W;
   localparam integer BIT_INDEX_LSB = BIT_SUM_LSB + BIT_SUM_W;
-  localparam integer S1_LSB = BIT_INDEX_LSB + BIT_INDEX_W;
+  localparam integer IB_LSB = BIT_INDEX_LSB + BIT_INDEX_W;
+  localparam integer QB_LSB = IB_LSB + BLOCK_SUM_W;
+  localparam integer IH_LSB = QB_LSB + BLOCK_SUM_W;
+  localparam integer QH_LSB = IH_LSB + BLOCK_SUM_W;
+  localparam integer S1_LSB = QH_LSB + BLOCK_SUM_W;
   localparam integer S2_LSB = S1_LSB + CN0_S1_W;
   localparam integer CN0_COUNT_LSB = S2_LSB + CN0_S2_W;
   localparam integer CN0_LSB = CN0_COUNT_LSB + COUNT_CN0_W;
@@ -130,8 +148,14 @@ module sacq_trk_loop_state (
   output wire [FREQ_W-1:0] w;
   output wire [ACC_W-1:0] ipp;
   output wire [ACC_W-1:0] qpp;
-  output wire [LD_W-1:0] ld;
-  output wire [LD_W-1:0] lp;
+  output wire [LOCK_FILTER_W-1:0] lf;
+  output wire ok;
+  output wire bad;
+  output wire block_active;
+  output wire [BLOCK_SUM_W-1:0] ib;
+  output wire [BLOCK_SUM_W-1:0] qb;
+  output wire [BLOCK_SUM_W-1:0] ih;
+  output wire [BLOCK_SUM_W-1:0] qh;
   output wire [COUNTER_W-1:0] pull;
   output wire [COUNTER_W-1:0] lock_count;
   output wire [COUNTER_W-1:0] loss_count;
@@ -157,10 +181,16 @@ module sacq_trk_loop_state (
   input wire prompt_write;
   input wire [ACC_W-1:0] ipp_next;
   input wire [ACC_W-1:0] qpp_next;
-  input wire ld_write;
-  input wire [LD_W-1:0] ld_next;
-  input wire lp_write;
-  input wire [LD_W-1:0] lp_next;
+  input wire block_write;
+  input wire block_active_next;
+  input wire [BLOCK_SUM_W-1:0] ib_next;
+  input wire [BLOCK_SUM_W-1:0] qb_next;
+  input wire [BLOCK_SUM_W-1:0] ih_next;
+  input wire [BLOCK_SUM_W-1:0] qh_next;
+  input wire lf_write;
+  input wire [LOCK_FILTER_W-1:0] lf_next;
+  input wire ok_next;
+  input wire bad_next;
   input wire lock_write;
   input wire [COUNTER_W-1:0] pull_next;
   input wire [COUNTER_W-1:0] lock_count_next;
@@ -191,8 +221,14 @@ module sacq_trk_loop_state (
   assign w = loop_reg[W_LSB+:FREQ_W];
   assign ipp = loop_reg[IPP_LSB+:ACC_W];
   assign qpp = loop_reg[QPP_LSB+:ACC_W];
-  assign ld = loop_reg[LD_LSB+:LD_W];
-  assign lp = loop_reg[LP_LSB+:LD_W];
+  assign lf = loop_reg[LF_LSB+:LOCK_FILTER_W];
+  assign ok = loop_reg[OK_BIT];
+  assign bad = loop_reg[BAD_BIT];
+  assign block_active = loop_reg[BLOCK_BIT];
+  assign ib = loop_reg[IB_LSB+:BLOCK_SUM_W];
+  assign qb = loop_reg[QB_LSB+:BLOCK_SUM_W];
+  assign ih = loop_reg[IH_LSB+:BLOCK_SUM_W];
+  assign qh = loop_reg[QH_LSB+:BLOCK_SUM_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
   assign lock_count = loop_reg[LOCK_COUNT_LSB+:COUNTER_W];
   assign loss_count = loop_reg[LOSS_COUNT_LSB+:COUNTER_W];
@@ -305,8 +341,11 @@ module sacq_trk_loop_state (
       .awake    (awake)
   );
 
-  // seeded state: the Doppler into W and the no-bits flag, all else zero
+  // seeded state: the Doppler into W, the lock filter at a quarter turn and
+  // the no-bits flag, all else zero
+  localparam [LOCK_FILTER_W-1:0] LF_START = LOCK_FILTER_START[LOCK_FILTER_W-1:0];
   wire [STATE_W-1:0] seed_state = ({{(STATE_W - FREQ_W) {1'b0}}, seed_doppler, {FREQ_SHIFT{1'b0}}}) |
+      ({{(STATE_W - LOCK_FILTER_W) {1'b0}}, LF_START} << LF_LSB) |
       ({{(STATE_W - 1) {1'b0}}, seed_no_bits} << NO_BITS_BIT);
 
   // field updates, in the order of the sequencer steps
@@ -320,11 +359,17 @@ module sacq_trk_loop_state (
     if (w_write) begin
       loop_reg[W_LSB+:FREQ_W] <= w_next;
     end
-    if (ld_write) begin
-      loop_reg[LD_LSB+:LD_W] <= ld_next;
+    if (block_write) begin
+      loop_reg[BLOCK_BIT] <= block_active_next;
+      loop_reg[IB_LSB+:BLOCK_SUM_W] <= ib_next;
+      loop_reg[QB_LSB+:BLOCK_SUM_W] <= qb_next;
+      loop_reg[IH_LSB+:BLOCK_SUM_W] <= ih_next;
+      loop_reg[QH_LSB+:BLOCK_SUM_W] <= qh_next;
     end
-    if (lp_write) begin
-      loop_reg[LP_LSB+:LD_W] <= lp_next;
+    if (lf_write) begin
+      loop_reg[LF_LSB+:LOCK_FILTER_W] <= lf_next;
+      loop_reg[OK_BIT] <= ok_next;
+      loop_reg[BAD_BIT] <= bad_next;
     end
     if (prompt_write) begin
       loop_reg[IPP_LSB+:ACC_W] <= ipp_next;
@@ -342,6 +387,11 @@ module sacq_trk_loop_state (
       loop_reg[BEST_COUNT_LSB+:HIST_W] <= best_count_next;
       loop_reg[SECOND_LSB+:HIST_W] <= second_next;
       loop_reg[SYNCED_BIT] <= synced_next;
+      // the block in progress straddles the new bit edges, so the
+      // synchronizing dump drops it
+      if (synced_next) begin
+        loop_reg[BLOCK_BIT] <= 1'b0;
+      end
     end
     if (active_write) begin
       loop_reg[ACTIVE_BIT] <= active_next;

@@ -66,8 +66,7 @@ module sacq_trk_regs (
   localparam [SLOT_W-1:0] CHANNEL_LIMIT = CH[SLOT_W-1:0];
 
   // writable bits of the registers with gaps
-  localparam [31:0] LOCK_CFG_MASK = 32'h000F_FFFF;
-  localparam [31:0] PULL_IN_CFG_MASK = 32'h00FF_FFFF;
+  localparam [31:0] LOCK_CFG_MASK = 32'h00FF_FFFF;
   localparam [31:0] CN0_CFG_MASK = 32'hFFFF_000F;
   localparam [31:0] START_G2_MASK = (1 << START_G2_NO_BITS_BIT) | ((1 << G2_W) - 1);
   localparam [31:0] MEAS_STATUS_MASK = 32'h00FF_1F1F;
@@ -156,7 +155,7 @@ module sacq_trk_regs (
         TRK_DLL_GAIN:        dll_gain_reg <= reg_wdata;
         TRK_LOCK_CFG:        lock_cfg_reg <= reg_wdata & LOCK_CFG_MASK;
         TRK_LOCK_TIME:       lock_time_reg <= reg_wdata;
-        TRK_PULL_IN_CFG:     pull_in_cfg_reg <= reg_wdata & PULL_IN_CFG_MASK;
+        TRK_PULL_IN_CFG:     pull_in_cfg_reg <= reg_wdata;
         TRK_CN0_CFG:         cn0_cfg_reg <= reg_wdata & CN0_CFG_MASK;
         TRK_HIT_AGE:         hit_age_reg <= reg_wdata[HIT_AGE_W-1:0];
         TRK_MEAS_PERIOD:     meas_period_reg <= reg_wdata;
