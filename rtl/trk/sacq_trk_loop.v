@@ -45,6 +45,7 @@ module sacq_trk_loop (
   wire                    last_write;
   wire                    loaded;
   wire                    cross_wait;
+  wire                    close;
   wire                    estimate;
   wire                    cordic_done;
 
@@ -88,6 +89,7 @@ module sacq_trk_loop (
       .take_kind    (take_kind),
       .cordic_done  (cordic_done),
       .loaded       (loaded),
+      .close        (close),
       .estimate     (estimate),
       .last_write   (last_write),
       .state        (state),
@@ -122,134 +124,158 @@ module sacq_trk_loop (
   end
 
   // loop state fields
-  wire [     FREQ_W-1:0] w;
-  wire [      ACC_W-1:0] ipp;
-  wire [      ACC_W-1:0] qpp;
-  wire [       LD_W-1:0] ld;
-  wire [       LD_W-1:0] lp;
-  wire [  COUNTER_W-1:0] pull;
-  wire [  COUNTER_W-1:0] lock_count;
-  wire [  COUNTER_W-1:0] loss_count;
-  wire                   track;
-  wire                   synced;
-  wire                   no_bits;
-  wire                   active;
-  wire [       MS_W-1:0] best;
-  wire [     HIST_W-1:0] best_count;
-  wire [     HIST_W-1:0] second;
-  wire [     HIST_W-1:0] bin;
-  wire [  BIT_SUM_W-1:0] bit_sum;
-  wire [BIT_INDEX_W-1:0] bit_index;
-  wire [   CN0_S1_W-1:0] s1;
-  wire [   CN0_S2_W-1:0] s2;
-  wire [COUNT_CN0_W-1:0] cn0_count;
-  wire [      CN0_W-1:0] cn0;
+  wire [       FREQ_W-1:0] w;
+  wire [        ACC_W-1:0] ipp;
+  wire [        ACC_W-1:0] qpp;
+  wire [LOCK_FILTER_W-1:0] lf;
+  wire                     ok;
+  wire                     bad;
+  wire                     block_active;
+  wire [  BLOCK_SUM_W-1:0] ib;
+  wire [  BLOCK_SUM_W-1:0] qb;
+  wire [  BLOCK_SUM_W-1:0] ih;
+  wire [  BLOCK_SUM_W-1:0] qh;
+  wire [    COUNTER_W-1:0] pull;
+  wire [    COUNTER_W-1:0] lock_count;
+  wire [    COUNTER_W-1:0] loss_count;
+  wire                     track;
+  wire                     synced;
+  wire                     no_bits;
+  wire                     active;
+  wire [         MS_W-1:0] best;
+  wire [       HIST_W-1:0] best_count;
+  wire [       HIST_W-1:0] second;
+  wire [       HIST_W-1:0] bin;
+  wire [    BIT_SUM_W-1:0] bit_sum;
+  wire [  BIT_INDEX_W-1:0] bit_index;
+  wire [     CN0_S1_W-1:0] s1;
+  wire [     CN0_S2_W-1:0] s2;
+  wire [  COUNT_CN0_W-1:0] cn0_count;
+  wire [        CN0_W-1:0] cn0;
 
   // field writes
-  wire                   w_write;
-  wire [     FREQ_W-1:0] w_next;
-  wire                   prompt_write;
-  wire [      ACC_W-1:0] ipp_next;
-  wire [      ACC_W-1:0] qpp_next;
-  wire                   ld_write;
-  wire [       LD_W-1:0] ld_next;
-  wire                   lp_write;
-  wire [       LD_W-1:0] lp_next;
-  wire                   lock_write;
-  wire [  COUNTER_W-1:0] pull_next;
-  wire [  COUNTER_W-1:0] lock_count_next;
-  wire [  COUNTER_W-1:0] loss_count_next;
-  wire                   track_next;
-  wire                   sync_write;
-  wire [     HIST_W-1:0] bin_next;
-  wire [       MS_W-1:0] best_next;
-  wire [     HIST_W-1:0] best_count_next;
-  wire [     HIST_W-1:0] second_next;
-  wire                   synced_next;
-  wire                   active_write;
-  wire                   active_next;
-  wire                   bit_sum_write;
-  wire [  BIT_SUM_W-1:0] bit_sum_next;
-  wire                   bit_index_write;
-  wire [BIT_INDEX_W-1:0] bit_index_next;
-  wire                   sums_write;
-  wire [   CN0_S1_W-1:0] s1_next;
-  wire [   CN0_S2_W-1:0] s2_next;
-  wire [COUNT_CN0_W-1:0] cn0_count_next;
-  wire                   cn0_write;
-  wire [      CN0_W-1:0] cn0_next;
+  wire                     w_write;
+  wire [       FREQ_W-1:0] w_next;
+  wire                     prompt_write;
+  wire [        ACC_W-1:0] ipp_next;
+  wire [        ACC_W-1:0] qpp_next;
+  wire                     block_write;
+  wire                     block_active_next;
+  wire [  BLOCK_SUM_W-1:0] ib_next;
+  wire [  BLOCK_SUM_W-1:0] qb_next;
+  wire [  BLOCK_SUM_W-1:0] ih_next;
+  wire [  BLOCK_SUM_W-1:0] qh_next;
+  wire                     lf_write;
+  wire [LOCK_FILTER_W-1:0] lf_next;
+  wire                     ok_next;
+  wire                     bad_next;
+  wire                     lock_write;
+  wire [    COUNTER_W-1:0] pull_next;
+  wire [    COUNTER_W-1:0] lock_count_next;
+  wire [    COUNTER_W-1:0] loss_count_next;
+  wire                     track_next;
+  wire                     sync_write;
+  wire [       HIST_W-1:0] bin_next;
+  wire [         MS_W-1:0] best_next;
+  wire [       HIST_W-1:0] best_count_next;
+  wire [       HIST_W-1:0] second_next;
+  wire                     synced_next;
+  wire                     active_write;
+  wire                     active_next;
+  wire                     bit_sum_write;
+  wire [    BIT_SUM_W-1:0] bit_sum_next;
+  wire                     bit_index_write;
+  wire [  BIT_INDEX_W-1:0] bit_index_next;
+  wire                     sums_write;
+  wire [     CN0_S1_W-1:0] s1_next;
+  wire [     CN0_S2_W-1:0] s2_next;
+  wire [  COUNT_CN0_W-1:0] cn0_count_next;
+  wire                     cn0_write;
+  wire [        CN0_W-1:0] cn0_next;
 
   sacq_trk_loop_state u_state (
-      .fe_gclk        (fe_gclk),
-      .fe_rst_n       (fe_rst_n),
-      .ram_sleep      (ram_sleep),
-      .awake          (awake),
-      .ram_access     (ram_access),
-      .channel        (channel),
-      .take           (in_take),
-      .take_dump      (take_valid && take_kind == REQ_DUMP),
-      .seed           (in_take && take_kind == REQ_START),
-      .seed_doppler   (seed_padded[channel*STEP_W+:STEP_W]),
-      .seed_no_bits   (no_bits_padded[channel]),
-      .write_issue    (write_issue),
-      .write_word     (step[WORD_W-1:0]),
-      .last_write     (last_write),
-      .loaded         (loaded),
-      .w              (w),
-      .ipp            (ipp),
-      .qpp            (qpp),
-      .ld             (ld),
-      .lp             (lp),
-      .pull           (pull),
-      .lock_count     (lock_count),
-      .loss_count     (loss_count),
-      .track          (track),
-      .synced         (synced),
-      .no_bits        (no_bits),
-      .active         (active),
-      .best           (best),
-      .best_count     (best_count),
-      .second         (second),
-      .bin_index      (ms_reg),
-      .bin            (bin),
-      .bit_sum        (bit_sum),
-      .bit_index      (bit_index),
-      .s1             (s1),
-      .s2             (s2),
-      .cn0_count      (cn0_count),
-      .cn0            (cn0),
-      .w_write        (w_write),
-      .w_next         (w_next),
-      .prompt_write   (prompt_write),
-      .ipp_next       (ipp_next),
-      .qpp_next       (qpp_next),
-      .ld_write       (ld_write),
-      .ld_next        (ld_next),
-      .lp_write       (lp_write),
-      .lp_next        (lp_next),
-      .lock_write     (lock_write),
-      .pull_next      (pull_next),
-      .lock_count_next(lock_count_next),
-      .loss_count_next(loss_count_next),
-      .track_next     (track_next),
-      .sync_write     (sync_write),
-      .bin_next       (bin_next),
-      .best_next      (best_next),
-      .best_count_next(best_count_next),
-      .second_next    (second_next),
-      .synced_next    (synced_next),
-      .active_write   (active_write),
-      .active_next    (active_next),
-      .bit_sum_write  (bit_sum_write),
-      .bit_sum_next   (bit_sum_next),
-      .bit_index_write(bit_index_write),
-      .bit_index_next (bit_index_next),
-      .sums_write     (sums_write),
-      .s1_next        (s1_next),
-      .s2_next        (s2_next),
-      .cn0_count_next (cn0_count_next),
-      .cn0_write      (cn0_write),
-      .cn0_next       (cn0_next)
+      .fe_gclk          (fe_gclk),
+      .fe_rst_n         (fe_rst_n),
+      .ram_sleep        (ram_sleep),
+      .awake            (awake),
+      .ram_access       (ram_access),
+      .channel          (channel),
+      .take             (in_take),
+      .take_dump        (take_valid && take_kind == REQ_DUMP),
+      .seed             (in_take && take_kind == REQ_START),
+      .seed_doppler     (seed_padded[channel*STEP_W+:STEP_W]),
+      .seed_no_bits     (no_bits_padded[channel]),
+      .write_issue      (write_issue),
+      .write_word       (step[WORD_W-1:0]),
+      .last_write       (last_write),
+      .loaded           (loaded),
+      .w                (w),
+      .ipp              (ipp),
+      .qpp              (qpp),
+      .lf               (lf),
+      .ok               (ok),
+      .bad              (bad),
+      .block_active     (block_active),
+      .ib               (ib),
+      .qb               (qb),
+      .ih               (ih),
+      .qh               (qh),
+      .pull             (pull),
+      .lock_count       (lock_count),
+      .loss_count       (loss_count),
+      .track            (track),
+      .synced           (synced),
+      .no_bits          (no_bits),
+      .active           (active),
+      .best             (best),
+      .best_count       (best_count),
+      .second           (second),
+      .bin_index        (ms_reg),
+      .bin              (bin),
+      .bit_sum          (bit_sum),
+      .bit_index        (bit_index),
+      .s1               (s1),
+      .s2               (s2),
+      .cn0_count        (cn0_count),
+      .cn0              (cn0),
+      .w_write          (w_write),
+      .w_next           (w_next),
+      .prompt_write     (prompt_write),
+      .ipp_next         (ipp_next),
+      .qpp_next         (qpp_next),
+      .block_write      (block_write),
+      .block_active_next(block_active_next),
+      .ib_next          (ib_next),
+      .qb_next          (qb_next),
+      .ih_next          (ih_next),
+      .qh_next          (qh_next),
+      .lf_write         (lf_write),
+      .lf_next          (lf_next),
+      .ok_next          (ok_next),
+      .bad_next         (bad_next),
+      .lock_write       (lock_write),
+      .pull_next        (pull_next),
+      .lock_count_next  (lock_count_next),
+      .loss_count_next  (loss_count_next),
+      .track_next       (track_next),
+      .sync_write       (sync_write),
+      .bin_next         (bin_next),
+      .best_next        (best_next),
+      .best_count_next  (best_count_next),
+      .second_next      (second_next),
+      .synced_next      (synced_next),
+      .active_write     (active_write),
+      .active_next      (active_next),
+      .bit_sum_write    (bit_sum_write),
+      .bit_sum_next     (bit_sum_next),
+      .bit_index_write  (bit_index_write),
+      .bit_index_next   (bit_index_next),
+      .sums_write       (sums_write),
+      .s1_next          (s1_next),
+      .s2_next          (s2_next),
+      .cn0_count_next   (cn0_count_next),
+      .cn0_write        (cn0_write),
+      .cn0_next         (cn0_next)
   );
 
   // discriminators
@@ -260,6 +286,8 @@ module sacq_trk_loop (
   wire [ANGLE_W-1:0] d;
   wire [VALUE_W-1:0] fll_x;
   wire [VALUE_W-1:0] fll_y;
+  wire [VALUE_W-1:0] block_x;
+  wire [VALUE_W-1:0] block_y;
   wire freq_issue;
   wire freq_first;
   wire freq_negate;
@@ -267,28 +295,32 @@ module sacq_trk_loop (
   wire [B_W-1:0] freq_b;
 
   sacq_trk_loop_freq u_freq (
-      .fe_gclk     (fe_gclk),
-      .state       (state),
-      .step        (step),
-      .cross_wait  (cross_wait),
-      .ip          (ip_reg),
-      .qp          (qp_reg),
-      .ipp         (ipp),
-      .qpp         (qpp),
-      .sum         (sum[VALUE_W-1:0]),
-      .alu_issue   (freq_issue),
-      .alu_first   (freq_first),
-      .alu_negate  (freq_negate),
-      .alu_a       (freq_a),
-      .alu_b       (freq_b),
-      .fll_x       (fll_x),
-      .fll_y       (fll_y),
-      .cordic_done (cordic_done),
-      .cordic_angle(cordic_angle),
-      .phi         (phi),
-      .prompt_write(prompt_write),
-      .ipp_next    (ipp_next),
-      .qpp_next    (qpp_next)
+      .fe_gclk      (fe_gclk),
+      .state        (state),
+      .step         (step),
+      .cross_wait   (cross_wait),
+      .fll_wide_time(pull_in_cfg[31:24]),
+      .track        (track),
+      .no_bits      (no_bits),
+      .pull         (pull),
+      .ip           (ip_reg),
+      .qp           (qp_reg),
+      .ipp          (ipp),
+      .qpp          (qpp),
+      .sum          (sum[VALUE_W-1:0]),
+      .alu_issue    (freq_issue),
+      .alu_first    (freq_first),
+      .alu_negate   (freq_negate),
+      .alu_a        (freq_a),
+      .alu_b        (freq_b),
+      .fll_x        (fll_x),
+      .fll_y        (fll_y),
+      .cordic_done  (cordic_done),
+      .cordic_angle (cordic_angle),
+      .phi          (phi),
+      .prompt_write (prompt_write),
+      .ipp_next     (ipp_next),
+      .qpp_next     (qpp_next)
   );
 
   sacq_trk_loop_disc u_disc (
@@ -304,6 +336,8 @@ module sacq_trk_loop (
       .ql          (ql_reg),
       .fll_x       (fll_x),
       .fll_y       (fll_y),
+      .block_x     (block_x),
+      .block_y     (block_y),
       .cordic_done (cordic_done),
       .cordic_angle(cordic_angle),
       .theta       (theta),
@@ -351,44 +385,61 @@ module sacq_trk_loop (
   wire [SHIFT_W-1:0] lock_shift;
   wire [A_W-1:0] lock_a;
   wire [B_W-1:0] lock_b;
-  wire [NBP_W-1:0] nbp;
-  wire ok;
   wire lost;
 
   sacq_trk_loop_lock u_lock (
-      .fe_gclk        (fe_gclk),
-      .state          (state),
-      .step           (step),
-      .lock_cfg       (lock_cfg),
-      .lock_time      (lock_time),
-      .pull_in_cfg    (pull_in_cfg),
-      .ip             (ip_reg),
-      .qp             (qp_reg),
-      .sum            (sum),
-      .ld             (ld),
-      .lp             (lp),
-      .track          (track),
-      .pull           (pull),
-      .lock_count     (lock_count),
-      .loss_count     (loss_count),
-      .alu_issue      (lock_issue),
-      .alu_first      (lock_first),
-      .alu_negate     (lock_negate),
-      .alu_shift      (lock_shift),
-      .alu_a          (lock_a),
-      .alu_b          (lock_b),
-      .ld_write       (ld_write),
-      .ld_next        (ld_next),
-      .lp_write       (lp_write),
-      .lp_next        (lp_next),
-      .lock_write     (lock_write),
-      .pull_next      (pull_next),
-      .lock_count_next(lock_count_next),
-      .loss_count_next(loss_count_next),
-      .track_next     (track_next),
-      .nbp            (nbp),
-      .ok             (ok),
-      .lost           (lost)
+      .fe_gclk          (fe_gclk),
+      .state            (state),
+      .step             (step),
+      .lock_cfg         (lock_cfg),
+      .lock_time        (lock_time),
+      .pull_in_cfg      (pull_in_cfg),
+      .ms               (ms_reg),
+      .ip               (ip_reg),
+      .qp               (qp_reg),
+      .sum              (sum),
+      .cordic_done      (cordic_done),
+      .cordic_angle     (cordic_angle),
+      .lf               (lf),
+      .ok               (ok),
+      .bad              (bad),
+      .block_active     (block_active),
+      .ib               (ib),
+      .qb               (qb),
+      .ih               (ih),
+      .qh               (qh),
+      .synced           (synced),
+      .no_bits          (no_bits),
+      .best             (best),
+      .track            (track),
+      .pull             (pull),
+      .lock_count       (lock_count),
+      .loss_count       (loss_count),
+      .alu_issue        (lock_issue),
+      .alu_first        (lock_first),
+      .alu_negate       (lock_negate),
+      .alu_shift        (lock_shift),
+      .alu_a            (lock_a),
+      .alu_b            (lock_b),
+      .block_write      (block_write),
+      .block_active_next(block_active_next),
+      .ib_next          (ib_next),
+      .qb_next          (qb_next),
+      .ih_next          (ih_next),
+      .qh_next          (qh_next),
+      .close            (close),
+      .block_x          (block_x),
+      .block_y          (block_y),
+      .lf_write         (lf_write),
+      .lf_next          (lf_next),
+      .ok_next          (ok_next),
+      .bad_next         (bad_next),
+      .lock_write       (lock_write),
+      .pull_next        (pull_next),
+      .lock_count_next  (lock_count_next),
+      .loss_count_next  (loss_count_next),
+      .track_next       (track_next),
+      .lost             (lost)
   );
 
   wire result_valid;
@@ -441,7 +492,6 @@ module sacq_trk_loop (
       .step          (step),
       .cn0_cfg       (cn0_cfg),
       .ip            (ip_reg),
-      .nbp           (nbp),
       .sum           (sum),
       .s1            (s1),
       .s2            (s2),

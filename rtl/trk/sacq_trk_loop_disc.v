@@ -11,6 +11,8 @@ module sacq_trk_loop_disc (
     ql,
     fll_x,
     fll_y,
+    block_x,
+    block_y,
     cordic_done,
     cordic_angle,
     theta,
@@ -32,6 +34,8 @@ module sacq_trk_loop_disc (
   input wire [ACC_W-1:0] ql;
   input wire [VALUE_W-1:0] fll_x;
   input wire [VALUE_W-1:0] fll_y;
+  input wire [VALUE_W-1:0] block_x;
+  input wire [VALUE_W-1:0] block_y;
   output wire cordic_done;
   output wire [ANGLE_W-1:0] cordic_angle;
   output wire [ANGLE_W-1:0] theta;
@@ -43,7 +47,7 @@ module sacq_trk_loop_disc (
   wire [CORDIC_W-1:0] scaled2;
   wire [CORDIC_W-1:0] scaled3;
 
-  // scaling inputs: the prompt pair, the frequency pair, or the four arms
+  // scaling inputs: the prompt pair, the frequency pair, the block pair or the four arms
   function [VALUE_W-1:0] widen;
     input [ACC_W-1:0] value;
     begin
@@ -72,6 +76,11 @@ module sacq_trk_loop_disc (
       scale_in1 = fll_y;
       scale_in2 = {VALUE_W{1'b0}};
       scale_in3 = {VALUE_W{1'b0}};
+    end else if (state == ST_BLOCK) begin
+      scale_in0 = block_x;
+      scale_in1 = block_y;
+      scale_in2 = {VALUE_W{1'b0}};
+      scale_in3 = {VALUE_W{1'b0}};
     end
   end
 
@@ -97,7 +106,7 @@ module sacq_trk_loop_disc (
   wire [CORDIC_W-1:0] envelope_difference = early_reg - late_reg;
   wire cordic_start = (step == {STEP_COUNT_W{1'b0}}) &&
       (state == ST_PLL || state == ST_FLL || state == ST_EARLY || state == ST_LATE ||
-       state == ST_DIVIDE);
+       state == ST_DIVIDE || state == ST_BLOCK);
   reg [CORDIC_W-1:0] cordic_x;
   reg [CORDIC_W-1:0] cordic_y;
 
@@ -143,8 +152,9 @@ module sacq_trk_loop_disc (
     if (cordic_done) begin
       case (state)
         ST_PLL:   theta_reg <= cordic_angle;
-        // phi is held by the frequency discriminator
-        ST_FLL: begin
+        // phi is held by the frequency discriminator and the block angle
+        // goes straight into the lock filter
+        ST_FLL, ST_BLOCK: begin
         end
         ST_EARLY: early_reg <= cordic_magnitude;
         ST_LATE:  late_reg <= cordic_magnitude;

@@ -5,11 +5,23 @@ module sacq_trk_loop_lock (
     lock_cfg,
     lock_time,
     pull_in_cfg,
+    ms,
     ip,
     qp,
     sum,
-    ld,
-    lp,
+    cordic_done,
+    cordic_angle,
+    lf,
+    ok,
+    bad,
+    block_active,
+    ib,
+    qb,
+    ih,
+    qh,
+    synced,
+    no_bits,
+    best,
     track,
     pull,
     lock_count,
@@ -20,24 +32,47 @@ module sacq_trk_loop_lock (
     alu_shift,
     alu_a,
     alu_b,
-    ld_write,
-    ld_next,
-    lp_write,
-    lp_next,
+    block_write,
+    block_active_next,
+    ib_next,
+    qb_next,
+    ih_next,
+    qh_next,
+    close,
+    block_x,
+    block_y,
+    lf_write,
+    lf_next,
+    ok_next,
+    bad_next,
     lock_write,
     pull_next,
     lock_count_next,
     loss_count_next,
     track_next,
-    nbp,
-    ok,
     lost
 );
 
   `include "sacq_trk_defs.vh"
   `include "sacq_trk_loop_defs.vh"
 
-  localparam integer LD_SCALED_W = LD_W + 8;
+  localparam integer SPLIT = 12;
+  localparam integer HIGH_W = PAIR_W - SPLIT;
+  localparam integer ERROR_W = ANGLE_W + LOCK_ERROR_SHIFT;
+  localparam integer STEP_SUM_W = LOCK_FILTER_W + 3;
+  localparam integer LIMIT_W = LOCK_FILTER_W + 1;
+  localparam integer LAST_MS_INDEX = MS_PER_BIT - 1;
+  localparam integer HALF_BLOCK = MS_PER_BIT / 2;
+  localparam integer HALF_LAST_INDEX = HALF_BLOCK - 1;
+  localparam integer HALF_COPY_INDEX = HALF_BLOCK / 2 - 1;
+  localparam integer SECOND_COPY_INDEX = HALF_BLOCK + HALF_COPY_INDEX;
+  localparam [MS_W-1:0] LAST_MS = LAST_MS_INDEX[MS_W-1:0];
+  localparam [MS_W-1:0] HALF_FIRST = HALF_BLOCK[MS_W-1:0];
+  localparam [MS_W-1:0] HALF_LAST = HALF_LAST_INDEX[MS_W-1:0];
+  localparam [MS_W-1:0] HALF_COPY = HALF_COPY_INDEX[MS_W-1:0];
+  localparam [MS_W-1:0] SECOND_COPY = SECOND_COPY_INDEX[MS_W-1:0];
+  localparam [3:0] SHIFT_LIMIT = 4'd15;
+  localparam [ANGLE_W-1:0] ZERO_ERROR = QUARTER_TURN[ANGLE_W-1:0];
 
   input wire fe_gclk;
   input wire [STATE_CODE_W-1:0] state;
@@ -45,11 +80,23 @@ module sacq_trk_loop_lock (
   input wire [TRK_DATA_W-1:0] lock_cfg;
   input wire [TRK_DATA_W-1:0] lock_time;
   input wire [TRK_DATA_W-1:0] pull_in_cfg;
+  input wire [MS_W-1:0] ms;
   input wire [ACC_W-1:0] ip;
   input wire [ACC_W-1:0] qp;
   input wire [SUM_W-1:0] sum;
-  input wire [LD_W-1:0] ld;
-  input wire [LD_W-1:0] lp;
+  input wire cordic_done;
+  input wire [ANGLE_W-1:0] cordic_angle;
+  input wire [LOCK_FILTER_W-1:0] lf;
+  input wire ok;
+  input wire bad;
+  input wire block_active;
+  input wire [BLOCK_SUM_W-1:0] ib;
+  input wire [BLOCK_SUM_W-1:0] qb;
+  input wire [BLOCK_SUM_W-1:0] ih;
+  input wire [BLOCK_SUM_W-1:0] qh;
+  input wire synced;
+  input wire no_bits;
+  input wire [MS_W-1:0] best;
   input wire track;
   input wire [COUNTER_W-1:0] pull;
   input wire [COUNTER_W-1:0] lock_count;
@@ -60,115 +107,187 @@ module sacq_trk_loop_lock (
   output reg [SHIFT_W-1:0] alu_shift;
   output reg [A_W-1:0] alu_a;
   output reg [B_W-1:0] alu_b;
-  output wire ld_write;
-  output wire [LD_W-1:0] ld_next;
-  output wire lp_write;
-  output wire [LD_W-1:0] lp_next;
+  output wire block_write;
+  output wire block_active_next;
+  output wire [BLOCK_SUM_W-1:0] ib_next;
+  output wire [BLOCK_SUM_W-1:0] qb_next;
+  output wire [BLOCK_SUM_W-1:0] ih_next;
+  output wire [BLOCK_SUM_W-1:0] qh_next;
+  output wire close;
+  output wire [VALUE_W-1:0] block_x;
+  output wire [VALUE_W-1:0] block_y;
+  output wire lf_write;
+  output wire [LOCK_FILTER_W-1:0] lf_next;
+  output wire ok_next;
+  output wire bad_next;
   output wire lock_write;
   output wire [COUNTER_W-1:0] pull_next;
   output wire [COUNTER_W-1:0] lock_count_next;
   output wire [COUNTER_W-1:0] loss_count_next;
   output wire track_next;
-  output wire [NBP_W-1:0] nbp;
-  output wire ok;
   output wire lost;
 
   // the register bits above the fields carry nothing for the loop
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0] unused_config = lock_cfg[31:20];
+  wire [7:0] unused_config = lock_cfg[31:24];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 7:0] lock_threshold = lock_cfg[7:0];
-  wire [ 7:0] loss_threshold = lock_cfg[15:8];
-  wire [ 3:0] lock_shift = lock_cfg[19:16];
+  wire [7:0] lock_threshold = lock_cfg[7:0];
+  wire [7:0] loss_threshold = lock_cfg[15:8];
+  wire [3:0] lock_shift = lock_cfg[19:16];
+  wire [3:0] sync_shift = lock_cfg[23:20];
 
-  function [A_W-1:0] prompt_a;
-    input [ACC_W-1:0] value;
+  // block boundaries of the channel as the dump finds it
+  wire ten_periods = !no_bits && !synced;
+  wire [MS_W-1:0] block_last_ms = (best == {MS_W{1'b0}}) ? LAST_MS : best - 1'b1;
+  reg block_start;
+  reg block_end;
+
+  always @(*) begin
+    if (no_bits) begin
+      block_start = 1'b1;
+      block_end   = 1'b1;
+    end else if (synced) begin
+      block_start = (ms == best);
+      block_end   = (ms == block_last_ms);
+    end else begin
+      block_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
+      block_end   = (ms == HALF_LAST) || (ms == LAST_MS);
+    end
+  end
+
+  // block sums
+  wire [BLOCK_SUM_W-1:0] ip_wide = {{(BLOCK_SUM_W - ACC_W) {ip[ACC_W-1]}}, ip};
+  wire [BLOCK_SUM_W-1:0] qp_wide = {{(BLOCK_SUM_W - ACC_W) {qp[ACC_W-1]}}, qp};
+  wire block_running = block_start || block_active;
+  wire half_copy = ten_periods && (ms == HALF_COPY || ms == SECOND_COPY);
+  wire block_close = block_end && block_running;
+  reg close_reg;
+
+  assign ib_next = block_start ? ip_wide : block_active ? ib + ip_wide : ib;
+  assign qb_next = block_start ? qp_wide : block_active ? qb + qp_wide : qb;
+  assign ih_next = half_copy ? ib_next : ih;
+  assign qh_next = half_copy ? qb_next : qh;
+  assign block_active_next = block_running && !block_end;
+  assign block_write = (state == ST_PRODUCTS) && (step == 5'd0);
+
+  always @(posedge fe_gclk) begin
+    if (block_write) begin
+      close_reg <= block_close;
+    end
+  end
+
+  assign close = close_reg;
+
+  // sums of a bit change after the fifth period
+  function [PAIR_W-1:0] pair_of;
+    input [BLOCK_SUM_W-1:0] value;
     begin
-      prompt_a = {{(A_W - ACC_W) {value[ACC_W-1]}}, value};
+      pair_of = {{(PAIR_W - BLOCK_SUM_W) {value[BLOCK_SUM_W-1]}}, value};
     end
   endfunction
 
-  // narrowband powers and the two threshold products
+  wire [PAIR_W-1:0] ib_pair = pair_of(ib);
+  wire [PAIR_W-1:0] qb_pair = pair_of(qb);
+  wire [PAIR_W-1:0] di = (pair_of(ih) << 1) - ib_pair;
+  wire [PAIR_W-1:0] dq = (pair_of(qh) << 1) - qb_pair;
+
+  // DI^2 + DQ^2 - IB^2 - QB^2, each square as two products of a low and a high part
+  reg  [PAIR_W-1:0] square_value;
+
+  always @(*) begin
+    case (step)
+      5'd7, 5'd8: square_value = di;
+      5'd9, 5'd10: square_value = dq;
+      5'd11, 5'd12: square_value = ib_pair;
+      default: square_value = qb_pair;
+    endcase
+  end
+
   always @(*) begin
     alu_issue  = 1'b0;
-    alu_first  = 1'b1;
+    alu_first  = 1'b0;
     alu_negate = 1'b0;
     alu_shift  = {SHIFT_W{1'b0}};
-    alu_a      = {A_W{1'b0}};
-    alu_b      = {B_W{1'b0}};
-    if (state == ST_PRODUCTS) begin
-      case (step)
-        5'd7, 5'd9: begin
-          alu_issue = 1'b1;
-          alu_a = prompt_a(ip);
-          alu_b = ip;
-        end
-        5'd8, 5'd10: begin
-          alu_issue = 1'b1;
-          alu_first = 1'b0;
-          alu_negate = (step == 5'd8);
-          alu_a = prompt_a(qp);
-          alu_b = qp;
-        end
-        5'd13, 5'd15: begin
-          alu_issue = 1'b1;
-          alu_a = {{(A_W - 16) {1'b0}}, lp[15:0]};
-          alu_b = {{(B_W - 8) {1'b0}}, (step == 5'd13) ? lock_threshold : loss_threshold};
-        end
-        5'd14, 5'd16: begin
-          alu_issue = 1'b1;
-          alu_first = 1'b0;
-          alu_shift = 5'd16;
-          alu_a = {lp[LD_W-1], lp[LD_W-1:16]};
-          alu_b = {{(B_W - 8) {1'b0}}, (step == 5'd14) ? lock_threshold : loss_threshold};
-        end
-        default: begin
-          alu_issue = 1'b0;
-        end
-      endcase
+    alu_a      = square_value;
+    alu_b      = {{(B_W - SPLIT) {1'b0}}, square_value[SPLIT-1:0]};
+    if (state == ST_PRODUCTS && step >= 5'd7 && step <= 5'd14) begin
+      alu_issue  = 1'b1;
+      alu_first  = (step == 5'd7);
+      alu_negate = (step >= 5'd11);
+      if (!step[0]) begin
+        alu_shift = SPLIT[SHIFT_W-1:0];
+        alu_b = {{(B_W - HIGH_W) {square_value[PAIR_W-1]}}, square_value[PAIR_W-1:SPLIT]};
+      end
     end
   end
 
-  // lock filters
-  wire signed [SUM_W-1:0] sum_signed = sum;
-  wire signed [SUM_W-1:0] ld_wide = {{(SUM_W - LD_W) {ld[LD_W-1]}}, ld};
-  wire signed [SUM_W-1:0] lp_wide = {{(SUM_W - LD_W) {lp[LD_W-1]}}, lp};
-  // a filter step lies between the old value and the new power, so its high bits are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] ld_step = (sum_signed - ld_wide) >>> lock_shift;
-  wire signed [SUM_W-1:0] lp_step = (sum_signed - lp_wide) >>> lock_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] ld_scaled = {{(SUM_W - LD_SCALED_W) {ld[LD_W-1]}}, ld, 8'd0};
-  reg ok_reg;
-  reg bad_reg;
-  reg [NBP_W-1:0] nbp_reg;
-
-  assign ld_write = (state == ST_PRODUCTS) && (step == 5'd10);
-  assign ld_next  = ld + ld_step[LD_W-1:0];
-  assign lp_write = (state == ST_PRODUCTS) && (step == 5'd12);
-  assign lp_next  = lp + lp_step[LD_W-1:0];
+  wire signed [SUM_W-1:0] square_difference = sum;
+  reg half_turn_reg;
 
   always @(posedge fe_gclk) begin
-    if (state == ST_PRODUCTS) begin
-      case (step)
-        5'd12: nbp_reg <= sum[NBP_W-1:0];
-        5'd16: ok_reg <= (ld_scaled >= sum_signed);
-        5'd18: bad_reg <= (ld_scaled < sum_signed);
-        default: begin
-        end
-      endcase
+    if (state == ST_PRODUCTS && step == 5'd16) begin
+      half_turn_reg <= ten_periods && (square_difference > 0);
     end
   end
 
-  // lock counters and mode
+  // block phase pair, turned into the right half plane
+  wire [PAIR_W-1:0] pair_i = half_turn_reg ? di : ib_pair;
+  wire [PAIR_W-1:0] pair_q = half_turn_reg ? dq : qb_pair;
+  wire [VALUE_W-1:0] pair_i_wide = {{(VALUE_W - PAIR_W) {pair_i[PAIR_W-1]}}, pair_i};
+  wire [VALUE_W-1:0] pair_q_wide = {{(VALUE_W - PAIR_W) {pair_q[PAIR_W-1]}}, pair_q};
+  wire pair_flip = pair_i[PAIR_W-1];
+  wire pair_zero = (pair_i == {PAIR_W{1'b0}}) && (pair_q == {PAIR_W{1'b0}});
+
+  assign block_x = pair_flip ? -pair_i_wide : pair_i_wide;
+  assign block_y = pair_flip ? -pair_q_wide : pair_q_wide;
+
+  // lock filter
+  wire [ANGLE_W-1:0] angle_magnitude = cordic_angle[ANGLE_W-1] ? -cordic_angle : cordic_angle;
+  wire [ANGLE_W-1:0] block_error = pair_zero ? ZERO_ERROR : angle_magnitude;
+  wire [4:0] lock_shift_slow = {1'b0, lock_shift} + 5'd3;
+  reg [3:0] filter_shift;
+
+  always @(*) begin
+    if (no_bits) begin
+      filter_shift = lock_shift_slow[4] ? SHIFT_LIMIT : lock_shift_slow[3:0];
+    end else if (synced) begin
+      filter_shift = sync_shift;
+    end else begin
+      filter_shift = lock_shift;
+    end
+  end
+
+  wire signed [STEP_SUM_W-1:0] error_wide = {
+    {(STEP_SUM_W - ERROR_W) {1'b0}}, block_error, {LOCK_ERROR_SHIFT{1'b0}}
+  };
+  wire signed [STEP_SUM_W-1:0] lf_wide = {{(STEP_SUM_W - LOCK_FILTER_W) {lf[LOCK_FILTER_W-1]}}, lf};
+  wire signed [STEP_SUM_W-1:0] lf_step = (error_wide - lf_wide) >>> filter_shift;
+  // the filter keeps its low 24 bits, as the specification wraps it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [STEP_SUM_W-1:0] lf_sum = lf_wide + lf_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [LIMIT_W-1:0] lf_compare = {lf_next[LOCK_FILTER_W-1], lf_next};
+  wire signed [LIMIT_W-1:0] lock_limit = {
+    {(LIMIT_W - 8 - LOCK_THRESHOLD_SHIFT) {1'b0}}, lock_threshold, {LOCK_THRESHOLD_SHIFT{1'b0}}
+  };
+  wire signed [LIMIT_W-1:0] loss_limit = {
+    {(LIMIT_W - 8 - LOCK_THRESHOLD_SHIFT) {1'b0}}, loss_threshold, {LOCK_THRESHOLD_SHIFT{1'b0}}
+  };
+
+  assign lf_next  = lf_sum[LOCK_FILTER_W-1:0];
+  assign ok_next  = (lf_compare < lock_limit);
+  assign bad_next = (lf_compare > loss_limit);
+  assign lf_write = (state == ST_BLOCK) && cordic_done;
+
+  // lock counters and mode, from the flags held between closes
   wire lost_next;
   reg  lost_reg;
 
   sacq_trk_loop_update u_update (
       .lock_time      (lock_time),
       .pull_in_cfg    (pull_in_cfg),
-      .ok             (ok_reg),
-      .bad            (bad_reg),
+      .ok             (ok),
+      .bad            (bad),
       .track          (track),
       .pull           (pull),
       .lock_count     (lock_count),
@@ -188,8 +307,6 @@ module sacq_trk_loop_lock (
     end
   end
 
-  assign nbp  = nbp_reg;
-  assign ok   = ok_reg;
   assign lost = lost_reg;
 
 endmodule

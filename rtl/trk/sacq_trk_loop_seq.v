@@ -10,6 +10,7 @@ module sacq_trk_loop_seq (
     take_kind,
     cordic_done,
     loaded,
+    close,
     estimate,
     last_write,
     state,
@@ -39,6 +40,7 @@ module sacq_trk_loop_seq (
   input wire [REQ_KIND_W-1:0] take_kind;
   input wire cordic_done;
   input wire loaded;
+  input wire close;
   input wire estimate;
   input wire last_write;
   output wire [STATE_CODE_W-1:0] state;
@@ -121,7 +123,7 @@ module sacq_trk_loop_seq (
           state_reg      <= ST_IDLE;
           first_idle_reg <= 1'b1;
         end
-        ST_PLL, ST_FLL, ST_EARLY, ST_LATE, ST_DIVIDE: begin
+        ST_PLL, ST_FLL, ST_EARLY, ST_LATE, ST_DIVIDE, ST_BLOCK: begin
           step_reg <= {{(STEP_COUNT_W - 1) {1'b0}}, 1'b1};
           if (cordic_done) begin
             step_reg <= {STEP_COUNT_W{1'b0}};
@@ -130,6 +132,7 @@ module sacq_trk_loop_seq (
               ST_FLL:   state_reg <= ST_EARLY;
               ST_EARLY: state_reg <= ST_LATE;
               ST_LATE:  state_reg <= ST_DIVIDE;
+              ST_BLOCK: state_reg <= ST_UPDATE;
               default:  state_reg <= ST_PRODUCTS;
             endcase
           end
@@ -145,7 +148,7 @@ module sacq_trk_loop_seq (
         end
         ST_PRODUCTS: begin
           if (step_reg == 5'd18) begin
-            state_reg <= ST_UPDATE;
+            state_reg <= close ? ST_BLOCK : ST_UPDATE;
             step_reg  <= {STEP_COUNT_W{1'b0}};
           end
         end
@@ -154,7 +157,7 @@ module sacq_trk_loop_seq (
           step_reg  <= {STEP_COUNT_W{1'b0}};
         end
         ST_CN0: begin
-          if (step_reg == 5'd9) begin
+          if (step_reg == 5'd10) begin
             state_reg <= ST_WRITE;
             step_reg  <= {STEP_COUNT_W{1'b0}};
           end
