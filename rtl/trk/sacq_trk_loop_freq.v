@@ -3,6 +3,10 @@ module sacq_trk_loop_freq (
     state,
     step,
     cross_wait,
+    fll_wide_time,
+    track,
+    no_bits,
+    pull,
     ip,
     qp,
     ipp,
@@ -30,6 +34,10 @@ module sacq_trk_loop_freq (
   input wire [STATE_CODE_W-1:0] state;
   input wire [STEP_COUNT_W-1:0] step;
   input wire cross_wait;
+  input wire [7:0] fll_wide_time;
+  input wire track;
+  input wire no_bits;
+  input wire [COUNTER_W-1:0] pull;
   input wire [ACC_W-1:0] ip;
   input wire [ACC_W-1:0] qp;
   input wire [ACC_W-1:0] ipp;
@@ -101,11 +109,13 @@ module sacq_trk_loop_freq (
     end
   end
 
-  // vectoring operands with a positive dot product
-  wire dot_negative = dot_reg[VALUE_W-1];
+  // vectoring operands: the whole turn early in pull-in for a start with
+  // data bits, otherwise turned to a positive dot product
+  wire wide = !track && !no_bits && (pull < {{(COUNTER_W - 8) {1'b0}}, fll_wide_time});
+  wire dot_flip = dot_reg[VALUE_W-1] && !wide;
 
-  assign fll_x = dot_negative ? -dot_reg : dot_reg;
-  assign fll_y = dot_negative ? -cross_reg : cross_reg;
+  assign fll_x = dot_flip ? -dot_reg : dot_reg;
+  assign fll_y = dot_flip ? -cross_reg : cross_reg;
 
   // frequency angle
   always @(posedge fe_gclk) begin
