@@ -10,16 +10,19 @@ module sacq_trk_loop_checker (
     input wire [287:0] config_words,
     input wire [  3:0] state,
     input wire [  3:0] channel,
+    input wire         close,
+    input wire         lf_write,
+    input wire [ 23:0] lf_next,
     input wire         ram_access,
     input wire         awake
 );
 
   `include "sacq_trk_defs.vh"
+  `include "sacq_trk_loop_defs.vh"
 
   localparam int CH = TRK_CHANNELS;
   localparam int DUMP_LIMIT = 256;
   localparam int WAIT_LIMIT = UPDATE_LAG * 3 / 4;
-  localparam int LAST_STATE = 14;
 
   // requests and results in flight
   logic [CH-1:0] in_flight;
@@ -27,6 +30,7 @@ module sacq_trk_loop_checker (
   int dump_age;
   logic [287:0] config_past;
   logic busy_past;
+  logic [3:0] state_past;
 
   wire [CH-1:0] dump_taken;
   wire [CH-1:0] start_or_stop;
@@ -52,6 +56,7 @@ module sacq_trk_loop_checker (
     end
     config_past <= config_words;
     busy_past   <= busy;
+    state_past  <= state;
   end
 
   // verilog_format: off
@@ -94,9 +99,24 @@ module sacq_trk_loop_checker (
   endgenerate
 
   // sequencer
-  a_state_known :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(state) <= LAST_STATE)
-  else $error("sequencer state %0d", state);
+  a_block_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == ST_BLOCK && state_past != ST_BLOCK |-> state_past == ST_PRODUCTS && close)
+  else $error("block vectoring entered from state %0d with close %0d", state_past, close);
+
+  a_block_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == ST_UPDATE && state_past == ST_PRODUCTS |-> !close)
+  else $error("a closing block skipped its vectoring");
+
+  a_filter_write :
+  assert property (@(posedge clk) disable iff (!rst_n) lf_write |-> state == ST_BLOCK)
+  else $error("lock filter written in state %0d", state);
+
+  // LF moves toward a phase error between 0 and 2^23, so it never turns negative
+  a_filter_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lf_write |-> !lf_next[23])
+  else $error("lock filter negative (%h)", lf_next);
 
   a_access_awake :
   assert property (@(posedge clk) disable iff (!rst_n) ram_access |-> awake)
@@ -124,6 +144,9 @@ bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
     }),
     .state(state),
     .channel(channel),
+    .close(close),
+    .lf_write(lf_write),
+    .lf_next(lf_next),
     .ram_access(ram_access),
     .awake(awake)
 );
