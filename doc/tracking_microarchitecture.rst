@@ -343,7 +343,7 @@ The loop state of a channel is 575 bits, held as nine 64-bit words in one ``sacq
    * - [574:415]
      - Histogram, bin ``m`` at ``415 + 8 m``
 
-A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. ``S1`` and ``S2`` are held at 28 and 45 bits, one more than the specification gives for ``S1``, so that 1,024 dumps of the most negative ``IP`` cannot wrap them.
+A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
 The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
 

@@ -327,7 +327,7 @@ package tb_trk_env_pkg;
       wr(REG_PLL_TRACK, PLL_TRACK_RESET);
       wr(REG_FLL_GAIN, FLL_GAIN_RESET);
       wr(REG_DLL_GAIN, DLL_GAIN_RESET);
-      wr(REG_LOCK_CFG, lock_cfg('h60, 'h90, shift) | 32'h0010_0000);
+      wr(REG_LOCK_CFG, lock_cfg('h48, 'h64, shift) | 32'h0010_0000);
       wr(REG_LOCK_TIME, lock_time(lock_ms, loss_ms));
       wr(REG_PULL_IN_CFG, pull_in_cfg(1500, margin));
       wr(REG_CN0_CFG, 32'h0000_0005);
