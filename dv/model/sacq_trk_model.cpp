@@ -308,10 +308,12 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   if (block_start) {
     state.ib = static_cast<int32_t>(ip);
     state.qb = static_cast<int32_t>(qp);
+    state.ab = static_cast<uint32_t>(magnitude(ip));
     state.block_active = true;
   } else if (state.block_active) {
     state.ib = static_cast<int32_t>(wrap(state.ib + ip, 23));
     state.qb = static_cast<int32_t>(wrap(state.qb + qp, 23));
+    state.ab = static_cast<uint32_t>((state.ab + magnitude(ip)) & 0x7fffff);
   }
   const bool ten_periods = !state.no_bits && !was_synced;
   if (ten_periods && m % 10 == 4) {
@@ -335,6 +337,9 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     const int64_t loss_threshold = (config.lock_cfg >> 8) & 0xff;
     const int64_t error = int64_t{block_error(state.ib, state.qb)} << 8;
     state.lf = static_cast<int32_t>(wrap(state.lf + ((error - state.lf) >> shift), 24));
+
+    // a data bit whose in-phase sum is below half its summed magnitudes is noise or a phase beyond 60 degrees
+    if (was_synced && 2 * magnitude(state.ib) < state.ab) state.lf = 1 << 22;
     state.ok = state.lf < lock_threshold << 14;
     state.bad = state.lf > loss_threshold << 14;
   }

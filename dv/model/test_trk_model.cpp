@@ -901,6 +901,38 @@ void test_lock_blocks() {
           "synchronized block closes at m = 3 with LF %.0f", state.lf);
   }
 
+  // a synchronized bit summed below half its magnitudes sets LF to a quarter turn; at exactly half it is filtered
+  {
+    const Model::LoopConfig config = quiet_loop(0x00126448, 0x0002FFFF);
+    auto synced = [&](int32_t lf) {
+      Model::LoopState state;
+      Model::loop_seed(state, 0, false);
+      state.track = true;
+      state.synced = true;
+      state.best = 7;
+      state.lf = lf;
+      return state;
+    };
+    // 15 periods of 1,000 and 5 of -1,000: IB 10,000 and AB 20,000
+    Model::LoopState half = synced(20 << 14);
+    for (int k = 0; k < 20; ++k) loop_step(half, config, (7 + k) % 20, k < 15 ? 1000 : -1000, 0);
+    const int64_t u = std::abs(vectoring(10000 << 6, 0).angle);
+    check(half.ab == 20000 && half.ib == 10000 && half.lf == filtered(20 << 14, u, 1) && half.ok,
+          "a bit at exactly half its magnitudes is filtered, LF %.0f", half.lf);
+
+    // 14 and 6: IB 8,000 below half of AB 20,000, whatever the angle
+    Model::LoopState low = synced(20 << 14);
+    Result result{};
+    for (int k = 0; k < 20; ++k) result = loop_step(low, config, (7 + k) % 20, k < 14 ? -1000 : 1000, 0);
+    check(low.ib == -8000 && low.lf == 1 << 22 && !result.phase_lock && low.bad, "a bit below half sets LF to 2^22");
+
+    // the same sums before sync are judged by their half-turned angle alone
+    Model::LoopState early;
+    Model::loop_seed(early, 0, false);
+    for (int m = 0; m < 10; ++m) loop_step(early, config, m, m < 7 ? 1000 : -1000, 0);
+    check(early.ab == 10000 && early.lf < 1 << 22, "a pre-sync block is never set to a quarter turn (LF %.0f)", early.lf);
+  }
+
   // a dump that ends a block and synchronizes closes the block first
   {
     const Model::LoopConfig config = quiet_loop(0x00026448, 0x0002FFFF);
