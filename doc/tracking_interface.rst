@@ -502,7 +502,7 @@ For a dump with sums ``IE, QE, IP, QP, IL, QL``:
 Loop filters
 ~~~~~~~~~~~~
 
-The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit.
+The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit. A channel in pull-in whose ``ok`` is set before this dump takes ``FLL_GAIN.TRACK`` for ``KF``, because the noise of the 1 ms frequency discriminator at the pull-in gain can throw a carrier that is already in phase out of lock while ``lock_count`` runs up to ``LOCK_TIME``.
 
 - ``W' = W + K2 theta + ((KF phi) << 8)``, 56-bit signed.
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
