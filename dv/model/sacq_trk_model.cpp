@@ -252,7 +252,8 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   // gains of the mode before the dump
   const uint32_t pll = was_track ? config.pll_track : config.pll_pull_in;
   const int64_t k1 = gain_low(pll), k2 = gain_high(pll);
-  const int64_t kf = was_track ? gain_high(config.fll_gain) : gain_low(config.fll_gain);
+  // a carrier already in phase in pull-in takes the track FLL gain
+  const int64_t kf = was_track || state.ok ? gain_high(config.fll_gain) : gain_low(config.fll_gain);
   const int64_t kd = was_track ? gain_high(config.dll_gain) : gain_low(config.dll_gain);
 
   // discriminators

@@ -1046,6 +1046,19 @@ void test_fll_pair() {
           "FLL_WIDE_TIME 0 keeps the narrow pair");
   }
   {
+    // a pull-in channel with ok set takes the track FLL gain: 0 here, so W stays put, then 1 in the high half
+    Model::LoopConfig config = wide;
+    Model::LoopState state;
+    Model::loop_seed(state, 0, false);
+    state.ok = true;
+    phi_of(state, config, 0, 1000, 0);
+    check(phi_of(state, config, 1, -1000, -100) == 0, "no FLL step at a pull-in gain of 1 while ok");
+    config.fll_gain = 0x00010000;
+    check(phi_of(state, config, 2, 1000, 0) == vectoring(1000000, -100000).angle, "track gain while ok, narrow pair");
+    state.ok = false;
+    check(phi_of(state, config, 3, 1000, 0) == 0, "pull-in gain 0 again once ok is clear");
+  }
+  {
     // in track the pair is narrow whatever pull_ms is
     Model::LoopConfig config = wide;
     config.fll_gain = 0x00010000;
