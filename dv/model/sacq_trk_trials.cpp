@@ -31,6 +31,7 @@ struct Options {
   uint64_t seed = 80000;
   int count = 0;
   std::vector<std::pair<uint32_t, uint32_t>> registers;
+  std::vector<int> levels;
   bool check = false;
   bool verbose = false;
 };
@@ -368,6 +369,7 @@ void bits(const Options& options) {
   const int trials = options.count ? options.count : 200;
   int synced = 0, wrong = 0, late = 0;
   long total = 0, errors = 0, index_errors = 0, dropped = 0;
+  std::vector<double> sync_times;
   runs(options, trials, 2500 * kMs,
        [](Random& random, int index) {
          Plan plan;
@@ -381,6 +383,7 @@ void bits(const Options& options) {
          if (in_time && right) ++synced;
          if (log.sync_sample >= 0 && !right) ++wrong;
          if (log.sync_sample < 0 || !in_time) ++late;
+         sync_times.push_back(log.sync_sample < 0 ? 1e9 : ms_since(log.sync_sample, log.start_sample));
          total += log.bit_count;
          errors += log.bit_errors;
          index_errors += log.index_errors;
@@ -392,6 +395,12 @@ void bits(const Options& options) {
        });
   std::printf("bits: %d wrong millisecond, %d without sync within 2 s, %ld index gaps, %ld dropped entries\n", wrong, late,
               index_errors, dropped);
+  std::sort(sync_times.begin(), sync_times.end());
+  auto percentile = [&](double p) {
+    return sync_times[std::min(sync_times.size() - 1, static_cast<size_t>(p * sync_times.size()))];
+  };
+  std::printf("bits: time from start to sync (ms): 10%% %.0f, 50%% %.0f, 90%% %.0f, 99%% %.0f, slowest %.0f\n", percentile(0.1),
+              percentile(0.5), percentile(0.9), percentile(0.99), sync_times.back());
   report("bits: sync right within 2 s (%)", 100.0 * synced / trials, ">= 99", synced >= 0.99 * trials);
   report("bits: bit errors", errors, "0 in >= 1500", total >= 1500 && errors == 0 && index_errors == 0);
   report("bits: bits checked", total, ">= 1500", total >= 1500);
@@ -401,7 +410,10 @@ void cn0(const Options& options) {
   const int per_level = options.count ? options.count : 12;
   double worst = 0.0;
   int failures = 0, total = 0;
-  for (int level = 30; level <= 45; ++level) {
+  std::vector<int> levels = options.levels;
+  if (levels.empty())
+    for (int level = 30; level <= 45; ++level) levels.push_back(level);
+  for (const int level : levels) {
     Options level_options = options;
     level_options.seed = options.seed + 100 * (level - 30);
     double sum = 0.0, level_worst = 0.0;
@@ -472,6 +484,30 @@ void loss(const Options& options) {
   }
 }
 
+// channels started on a satellite that is never on: how many reach track within PULL_IN_TIME
+void noise(const Options& options) {
+  const int trials = options.count ? options.count : 48;
+  int locked = 0;
+  runs(options, trials, 3100 * kMs,
+       [](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], 35.0);
+         plan.satellite.on_sample = UINT64_MAX;
+         plan.software = true;
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         if (log.lock_sample >= 0) ++locked;
+         if (options.verbose)
+           std::printf("noise prn %d: lock %.0f ms loss %.0f ms\n", plan.satellite.prn,
+                       log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
+                       log.loss_sample < 0 ? -1.0 : ms_since(log.loss_sample, log.start_sample));
+       });
+  std::printf("noise: %d of %d channels without a signal reached track within PULL_IN_TIME (%.1f%%)\n", locked, trials,
+              100.0 * locked / trials);
+}
+
 uint32_t parse_number(const char* text) { return static_cast<uint32_t>(std::strtoul(text, nullptr, 0)); }
 
 }  // namespace
@@ -492,6 +528,15 @@ int main(int argc, char** argv) {
         return 2;
       }
       options.registers.push_back({parse_number(text), parse_number(equals + 1)});
+    } else if (arg == "--levels" && i + 1 < argc) {
+      for (char* text = argv[++i]; *text;) {
+        options.levels.push_back(static_cast<int>(std::strtol(text, &text, 10)));
+        if (*text == ',') ++text;
+        else if (*text) {
+          std::fprintf(stderr, "--levels wants a list such as 30,45\n");
+          return 2;
+        }
+      }
     } else if (arg == "--length-ms" && i + 1 < argc) {
       options.length_ms = std::atoi(argv[++i]);
     } else if (arg == "--check") {
@@ -521,9 +566,11 @@ int main(int argc, char** argv) {
     cn0(options);
   else if (options.suite == "loss")
     loss(options);
+  else if (options.suite == "noise")
+    noise(options);
   else {
-    std::fprintf(stderr, "usage: trk_trials {pullin,track30,track40,code35,bits,cn0,loss} [--seed N] [--count N] "
-                         "[--reg ADDRESS=VALUE] [--check] [--verbose]\n");
+    std::fprintf(stderr, "usage: trk_trials {pullin,track30,track40,code35,bits,cn0,loss,noise} [--seed N] [--count N] "
+                         "[--reg ADDRESS=VALUE] [--levels 30,45] [--check] [--verbose]\n");
     return 2;
   }
 
