@@ -135,6 +135,7 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] qb;
   wire [  BLOCK_SUM_W-1:0] ih;
   wire [  BLOCK_SUM_W-1:0] qh;
+  wire [  BLOCK_SUM_W-1:0] ab;
   wire [    COUNTER_W-1:0] pull;
   wire [    COUNTER_W-1:0] lock_count;
   wire [    COUNTER_W-1:0] loss_count;
@@ -165,6 +166,7 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] qb_next;
   wire [  BLOCK_SUM_W-1:0] ih_next;
   wire [  BLOCK_SUM_W-1:0] qh_next;
+  wire [  BLOCK_SUM_W-1:0] ab_next;
   wire                     lf_write;
   wire [LOCK_FILTER_W-1:0] lf_next;
   wire                     ok_next;
@@ -220,6 +222,7 @@ module sacq_trk_loop (
       .qb               (qb),
       .ih               (ih),
       .qh               (qh),
+      .ab               (ab),
       .pull             (pull),
       .lock_count       (lock_count),
       .loss_count       (loss_count),
@@ -249,6 +252,7 @@ module sacq_trk_loop (
       .qb_next          (qb_next),
       .ih_next          (ih_next),
       .qh_next          (qh_next),
+      .ab_next          (ab_next),
       .lf_write         (lf_write),
       .lf_next          (lf_next),
       .ok_next          (ok_next),
@@ -363,6 +367,7 @@ module sacq_trk_loop (
       .fll_gain   (fll_gain),
       .dll_gain   (dll_gain),
       .track      (track),
+      .ok         (ok),
       .theta      (theta),
       .phi        (phi),
       .d          (d),
@@ -408,6 +413,7 @@ module sacq_trk_loop (
       .qb               (qb),
       .ih               (ih),
       .qh               (qh),
+      .ab               (ab),
       .synced           (synced),
       .no_bits          (no_bits),
       .best             (best),
@@ -427,6 +433,7 @@ module sacq_trk_loop (
       .qb_next          (qb_next),
       .ih_next          (ih_next),
       .qh_next          (qh_next),
+      .ab_next          (ab_next),
       .close            (close),
       .block_x          (block_x),
       .block_y          (block_y),

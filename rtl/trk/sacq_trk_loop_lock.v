@@ -19,6 +19,7 @@ module sacq_trk_loop_lock (
     qb,
     ih,
     qh,
+    ab,
     synced,
     no_bits,
     best,
@@ -38,6 +39,7 @@ module sacq_trk_loop_lock (
     qb_next,
     ih_next,
     qh_next,
+    ab_next,
     close,
     block_x,
     block_y,
@@ -73,6 +75,7 @@ module sacq_trk_loop_lock (
   localparam [MS_W-1:0] SECOND_COPY = SECOND_COPY_INDEX[MS_W-1:0];
   localparam [3:0] SHIFT_LIMIT = 4'd15;
   localparam [ANGLE_W-1:0] ZERO_ERROR = QUARTER_TURN[ANGLE_W-1:0];
+  localparam [LOCK_FILTER_W-1:0] LF_START = LOCK_FILTER_START[LOCK_FILTER_W-1:0];
 
   input wire fe_gclk;
   input wire [STATE_CODE_W-1:0] state;
@@ -94,6 +97,7 @@ module sacq_trk_loop_lock (
   input wire [BLOCK_SUM_W-1:0] qb;
   input wire [BLOCK_SUM_W-1:0] ih;
   input wire [BLOCK_SUM_W-1:0] qh;
+  input wire [BLOCK_SUM_W-1:0] ab;
   input wire synced;
   input wire no_bits;
   input wire [MS_W-1:0] best;
@@ -113,6 +117,7 @@ module sacq_trk_loop_lock (
   output wire [BLOCK_SUM_W-1:0] qb_next;
   output wire [BLOCK_SUM_W-1:0] ih_next;
   output wire [BLOCK_SUM_W-1:0] qh_next;
+  output wire [BLOCK_SUM_W-1:0] ab_next;
   output wire close;
   output wire [VALUE_W-1:0] block_x;
   output wire [VALUE_W-1:0] block_y;
@@ -158,6 +163,7 @@ module sacq_trk_loop_lock (
   // block sums
   wire [BLOCK_SUM_W-1:0] ip_wide = {{(BLOCK_SUM_W - ACC_W) {ip[ACC_W-1]}}, ip};
   wire [BLOCK_SUM_W-1:0] qp_wide = {{(BLOCK_SUM_W - ACC_W) {qp[ACC_W-1]}}, qp};
+  wire [BLOCK_SUM_W-1:0] ip_magnitude = ip[ACC_W-1] ? -ip_wide : ip_wide;
   wire block_running = block_start || block_active;
   wire half_copy = ten_periods && (ms == HALF_COPY || ms == SECOND_COPY);
   wire block_close = block_end && block_running;
@@ -165,6 +171,7 @@ module sacq_trk_loop_lock (
 
   assign ib_next = block_start ? ip_wide : block_active ? ib + ip_wide : ib;
   assign qb_next = block_start ? qp_wide : block_active ? qb + qp_wide : qb;
+  assign ab_next = block_start ? ip_magnitude : block_active ? ab + ip_magnitude : ab;
   assign ih_next = half_copy ? ib_next : ih;
   assign qh_next = half_copy ? qb_next : qh;
   assign block_active_next = block_running && !block_end;
@@ -274,7 +281,11 @@ module sacq_trk_loop_lock (
     {(LIMIT_W - 8 - LOCK_THRESHOLD_SHIFT) {1'b0}}, loss_threshold, {LOCK_THRESHOLD_SHIFT{1'b0}}
   };
 
-  assign lf_next  = lf_sum[LOCK_FILTER_W-1:0];
+  // a synchronized bit summed below half its magnitudes restarts the filter at a quarter turn
+  wire [BLOCK_SUM_W-1:0] ib_magnitude = ib[BLOCK_SUM_W-1] ? -ib : ib;
+  wire bit_weak = synced && ({ib_magnitude, 1'b0} < {1'b0, ab});
+
+  assign lf_next  = bit_weak ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
   assign ok_next  = (lf_compare < lock_limit);
   assign bad_next = (lf_compare > loss_limit);
   assign lf_write = (state == ST_BLOCK) && cordic_done;

@@ -25,6 +25,7 @@ module sacq_trk_loop_state (
     qb,
     ih,
     qh,
+    ab,
     pull,
     lock_count,
     loss_count,
@@ -54,6 +55,7 @@ module sacq_trk_loop_state (
     qb_next,
     ih_next,
     qh_next,
+    ab_next,
     lf_write,
     lf_next,
     ok_next,
@@ -88,11 +90,11 @@ module sacq_trk_loop_state (
 
   localparam integer CHANNEL_W = TRK_CHANNEL_W;
 
-  // state RAM: nine 64-bit words per channel, words 0 to 7 at {channel, word}
-  // and word 8 at 96 + channel, in one 128 x 64 macro
+  // state RAM: ten 64-bit words per channel, words 0 to 7 at {channel, word},
+  // word 8 at 96 + channel and word 9 at 112 + channel, in one 128 x 64 macro
   localparam integer RAM_DEPTH = 128;
   localparam integer RAM_ADDR_W = 7;
-  localparam integer WORDS = 9;
+  localparam integer WORDS = 10;
   localparam integer STATE_W = WORDS * RAM_WIDTH;
   localparam integer READ_LATENCY = 3;
   localparam integer LAST_WORD_INDEX = WORDS - 1;
@@ -122,7 +124,8 @@ module sacq_trk_loop_state (
   localparam integer QB_LSB = IB_LSB + BLOCK_SUM_W;
   localparam integer IH_LSB = QB_LSB + BLOCK_SUM_W;
   localparam integer QH_LSB = IH_LSB + BLOCK_SUM_W;
-  localparam integer S1_LSB = QH_LSB + BLOCK_SUM_W;
+  localparam integer AB_LSB = QH_LSB + BLOCK_SUM_W;
+  localparam integer S1_LSB = AB_LSB + BLOCK_SUM_W;
   localparam integer S2_LSB = S1_LSB + CN0_S1_W;
   localparam integer CN0_COUNT_LSB = S2_LSB + CN0_S2_W;
   localparam integer CN0_LSB = CN0_COUNT_LSB + COUNT_CN0_W;
@@ -156,6 +159,7 @@ module sacq_trk_loop_state (
   output wire [BLOCK_SUM_W-1:0] qb;
   output wire [BLOCK_SUM_W-1:0] ih;
   output wire [BLOCK_SUM_W-1:0] qh;
+  output wire [BLOCK_SUM_W-1:0] ab;
   output wire [COUNTER_W-1:0] pull;
   output wire [COUNTER_W-1:0] lock_count;
   output wire [COUNTER_W-1:0] loss_count;
@@ -187,6 +191,7 @@ module sacq_trk_loop_state (
   input wire [BLOCK_SUM_W-1:0] qb_next;
   input wire [BLOCK_SUM_W-1:0] ih_next;
   input wire [BLOCK_SUM_W-1:0] qh_next;
+  input wire [BLOCK_SUM_W-1:0] ab_next;
   input wire lf_write;
   input wire [LOCK_FILTER_W-1:0] lf_next;
   input wire ok_next;
@@ -229,6 +234,7 @@ module sacq_trk_loop_state (
   assign qb = loop_reg[QB_LSB+:BLOCK_SUM_W];
   assign ih = loop_reg[IH_LSB+:BLOCK_SUM_W];
   assign qh = loop_reg[QH_LSB+:BLOCK_SUM_W];
+  assign ab = loop_reg[AB_LSB+:BLOCK_SUM_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
   assign lock_count = loop_reg[LOCK_COUNT_LSB+:COUNTER_W];
   assign loss_count = loop_reg[LOSS_COUNT_LSB+:COUNTER_W];
@@ -302,7 +308,7 @@ module sacq_trk_loop_state (
 
   // state RAM port
   wire [WORD_W-1:0] access_word = write_issue ? write_word : read_word_reg;
-  wire [RAM_ADDR_W-1:0] access_addr = (access_word == LAST_WORD) ? {3'b110, channel} :
+  wire [RAM_ADDR_W-1:0] access_addr = access_word[3] ? {2'b11, access_word[0], channel} :
       {channel[CHANNEL_W-1:0], access_word[2:0]};
   localparam integer WORDS_PAD = 1 << WORD_W;
   wire [WORDS_PAD*RAM_WIDTH-1:0] words_padded = {
@@ -365,6 +371,7 @@ module sacq_trk_loop_state (
       loop_reg[QB_LSB+:BLOCK_SUM_W] <= qb_next;
       loop_reg[IH_LSB+:BLOCK_SUM_W] <= ih_next;
       loop_reg[QH_LSB+:BLOCK_SUM_W] <= qh_next;
+      loop_reg[AB_LSB+:BLOCK_SUM_W] <= ab_next;
     end
     if (lf_write) begin
       loop_reg[LF_LSB+:LOCK_FILTER_W] <= lf_next;
@@ -381,6 +388,8 @@ module sacq_trk_loop_state (
       loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
       loop_reg[TRACK_BIT] <= track_next;
     end
+    // A millisecond above the last bin, which no channel sends, writes the
+    // spare bits above the histogram, so no field may be placed there.
     if (sync_write) begin
       loop_reg[HIST_LSB+bin_index*HIST_W+:HIST_W] <= bin_next;
       loop_reg[BEST_LSB+:MS_W] <= best_next;
