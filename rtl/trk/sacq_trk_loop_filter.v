@@ -8,6 +8,7 @@ module sacq_trk_loop_filter (
     fll_gain,
     dll_gain,
     track,
+    ok,
     theta,
     phi,
     d,
@@ -39,6 +40,7 @@ module sacq_trk_loop_filter (
   input wire [2*GAIN_W-1:0] fll_gain;
   input wire [2*GAIN_W-1:0] dll_gain;
   input wire track;
+  input wire ok;
   input wire [ANGLE_W-1:0] theta;
   input wire [ANGLE_W-1:0] phi;
   input wire [ANGLE_W-1:0] d;
@@ -57,7 +59,8 @@ module sacq_trk_loop_filter (
   // gains of the mode before the dump
   wire [GAIN_W-1:0] k1 = track ? pll_track[GAIN_W-1:0] : pll_pull_in[GAIN_W-1:0];
   wire [GAIN_W-1:0] k2 = track ? pll_track[2*GAIN_W-1:GAIN_W] : pll_pull_in[2*GAIN_W-1:GAIN_W];
-  wire [GAIN_W-1:0] kf = track ? fll_gain[2*GAIN_W-1:GAIN_W] : fll_gain[GAIN_W-1:0];
+  // a carrier already in phase in pull-in takes the track FLL gain
+  wire [GAIN_W-1:0] kf = (track || ok) ? fll_gain[2*GAIN_W-1:GAIN_W] : fll_gain[GAIN_W-1:0];
   wire [GAIN_W-1:0] kd = track ? dll_gain[2*GAIN_W-1:GAIN_W] : dll_gain[GAIN_W-1:0];
 
   wire [STEP_W-1:0] w_step = w[FREQ_W-1:FREQ_SHIFT];
