@@ -261,7 +261,9 @@ Each cause also pulses ``overrun_event``.
 Loop engine
 -----------
 
-The engine is a sequencer over a datapath of five units, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
+The engine is a sequencer over a shared multiplier, a shared CORDIC and one loop state register, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
+
+Each part of the algorithm is a module of its own. It decodes the sequencer's state and step, drives the multiplier's operands in its own steps and returns the next values of its loop state fields with a write enable. The top module selects the one operand set that is issued, because no two parts use the multiplier in the same step. The field positions of the state word are defined once, in ``sacq_trk_loop_state``, and every other module sees the fields by name. The state codes and the shared widths are in ``rtl/include/sacq_trk_loop_defs.vh``.
 
 .. list-table::
    :header-rows: 1
@@ -269,9 +271,27 @@ The engine is a sequencer over a datapath of five units, and it serves one reque
    * - Module
      - Contents
    * - ``sacq_trk_loop``
-     - Arbiter, sequencer, loop state register, state RAM port, C/N0 sums and estimate, and result register
+     - Channel selection, copy of the dump word, operand selection for the multiplier, and result register
+   * - ``sacq_trk_loop_arb``
+     - Round-robin arbiter over the channels' dump, start and stop requests
+   * - ``sacq_trk_loop_seq``
+     - Sequencer, state RAM wake-up wait and ``busy``
+   * - ``sacq_trk_loop_state``
+     - Loop state register and its field layout, seeded state, state RAM reader and port
+   * - ``sacq_trk_loop_freq``
+     - Frequency discriminator: ``cross`` and ``dot`` products, the vectoring operands and ``phi``, and the previous prompt
+   * - ``sacq_trk_loop_disc``
+     - Phase and code discriminators: scaling and CORDIC operands, ``theta``, ``EM``, ``LM`` and ``D``
+   * - ``sacq_trk_loop_filter``
+     - Carrier and code filters: ``W'``, carrier step and code step
+   * - ``sacq_trk_loop_lock``
+     - Lock and loss: narrowband powers, ``LD'`` and ``LP'``, the threshold products, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
+   * - ``sacq_trk_loop_bits``
+     - Bit synchronizer and data bits
+   * - ``sacq_trk_loop_cn0``
+     - C/N0 sums and estimate
    * - ``sacq_trk_loop_update``
-     - Next values of the lock counters and mode, the bit synchronizer and the data bits
+     - Next values of the pull-in, lock and loss counters and of the mode
    * - ``sacq_trk_cordic``
      - Vectoring with the zero-vector rule and the quarter-turn pre-rotation, and the 16-step division, one step per cycle
    * - ``sacq_trk_loop_alu``

@@ -122,8 +122,8 @@ bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
     .config_words({
       if_step, pll_pull_in, pll_track, fll_gain, dll_gain, lock_cfg, lock_time, pull_in_cfg, cn0_cfg
     }),
-    .state(state_reg),
-    .channel(channel_reg),
-    .ram_access(read_issue || write_issue),
+    .state(state),
+    .channel(channel),
+    .ram_access(ram_access),
     .awake(awake)
 );

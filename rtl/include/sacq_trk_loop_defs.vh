@@ -1,0 +1,43 @@
+// loop engine constants; included inside module bodies after sacq_trk_defs.vh
+
+/* verilator lint_off UNUSEDPARAM */
+
+// sequencer states
+localparam integer STATE_CODE_W = 4;
+localparam [STATE_CODE_W-1:0] ST_IDLE = 4'd0;
+localparam [STATE_CODE_W-1:0] ST_TAKE = 4'd1;
+localparam [STATE_CODE_W-1:0] ST_SEED = 4'd2;
+localparam [STATE_CODE_W-1:0] ST_FINISH = 4'd3;
+localparam [STATE_CODE_W-1:0] ST_PLL = 4'd4;
+localparam [STATE_CODE_W-1:0] ST_CROSS = 4'd5;
+localparam [STATE_CODE_W-1:0] ST_FLL = 4'd6;
+localparam [STATE_CODE_W-1:0] ST_EARLY = 4'd7;
+localparam [STATE_CODE_W-1:0] ST_LATE = 4'd8;
+localparam [STATE_CODE_W-1:0] ST_DIVIDE = 4'd9;
+localparam [STATE_CODE_W-1:0] ST_PRODUCTS = 4'd10;
+localparam [STATE_CODE_W-1:0] ST_UPDATE = 4'd11;
+localparam [STATE_CODE_W-1:0] ST_CN0 = 4'd12;
+localparam [STATE_CODE_W-1:0] ST_WRITE = 4'd13;
+localparam [STATE_CODE_W-1:0] ST_RESULT = 4'd14;
+localparam integer STEP_COUNT_W = 5;
+
+// state RAM words
+localparam integer RAM_WIDTH = 64;
+localparam integer WORD_W = 4;
+
+// multiplier
+localparam integer A_W = 25;
+localparam integer B_W = 18;
+localparam integer SUM_W = 58;
+localparam integer SHIFT_W = 5;
+
+// loop state fields
+localparam integer COUNTER_W = 16;
+localparam integer LD_W = LOCK_W;
+localparam integer COUNT_CN0_W = CN0_LOG_MAX + 1;
+
+// scaler inputs and narrowband power
+localparam integer VALUE_W = 38;
+localparam integer NBP_W = 36;
+
+/* verilator lint_on UNUSEDPARAM */
