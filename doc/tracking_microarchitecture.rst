@@ -285,7 +285,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_filter``
      - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the products that compare a block with its half-turned form, the block pair for vectoring, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the products that compare a block with its half-turned form, the block pair for vectoring, the test of a synchronized bit against ``AB``, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``
@@ -313,7 +313,7 @@ The configuration inputs are read directly in every step, since the registers re
 State RAM
 ~~~~~~~~~
 
-The loop state of a channel is 575 bits, held as nine 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w`` and word 8 is at ``96 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 576-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
+The loop state of a channel is 598 bits, held as ten 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w``, word 8 is at ``96 + c`` and word 9 at ``112 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 640-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
 
 .. list-table::
    :header-rows: 1
@@ -336,21 +336,21 @@ The loop state of a channel is 575 bits, held as nine 64-bit words in one ``sacq
      - ``best`` (also ``BIT_POSITION`` once synchronized), ``best_count``, ``second``
    * - [214:192], [230:215]
      - ``bit_sum``, ``bit_index``
-   * - [253:231], [276:254], [299:277], [322:300]
-     - ``IB``, ``QB``, ``IH``, ``QH``
-   * - [350:323], [395:351], [406:396], [414:407]
+   * - [253:231], [276:254], [299:277], [322:300], [345:323]
+     - ``IB``, ``QB``, ``IH``, ``QH``, ``AB``
+   * - [373:346], [418:374], [429:419], [437:430]
      - ``S1``, ``S2``, ``cn0_count``, ``CN0``
-   * - [574:415]
-     - Histogram, bin ``m`` at ``415 + 8 m``
+   * - [597:438]
+     - Histogram, bin ``m`` at ``438 + 8 m``
 
-A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
+A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field, because the bin write of a millisecond above 19, which no channel sends, lands in the spare bits above it. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
 The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
 
 Dump sequence
 ~~~~~~~~~~~~~
 
-The reader fetches the nine words in the nine cycles after the take while the sequencer runs the phase discriminator, which needs only the dump. The frequency products wait for the last word, which has always arrived by then.
+The reader fetches the ten words in the ten cycles after the take while the sequencer runs the phase discriminator, which needs only the dump. The frequency products wait for the last word, which has always arrived by then.
 
 .. list-table::
    :header-rows: 1
@@ -378,10 +378,10 @@ The reader fetches the nine words in the nine cycles after the take while the se
      - ``D``
    * - Products
      - 19
-     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``block_active``), ``W'``, ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
+     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
-     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'``, ``ok`` and ``bad``
+     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` for a synchronized bit with ``2 |IB| < AB``), ``ok`` and ``bad``
    * - Update
      - 1
      - Lock counters and mode, bit synchronizer (which clears ``block_active`` when it synchronizes), data bit, C/N0 sums
@@ -389,10 +389,10 @@ The reader fetches the nine words in the nine cycles after the take while the se
      - 11
      - Only on the dump that makes an estimate: ``S1^2`` in three products, ``den``, both logarithms, ``r``, then the bias entry and ``CN0``
    * - Write, result
-     - 10
-     - Nine word writes, then ``res_valid``
+     - 11
+     - Ten word writes, then ``res_valid``
 
-Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 120 cycles from its grant to its ``res_valid`` cycle, 136 when it closes a block, 131 when it makes an estimate and 147 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 145 cycles after ``take``. A start occupies 12 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 147 + 4 = 1,768 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,507 cycles (``make test TESTS=trk_loop_unit``), and with every channel started without data bits, so that every dump closes a block, 1,635 cycles (``make sim TB=tb_trk_loop TOP=tb_trk_loop SEED=2 PLUSARGS=+no_bits_percent=100``, which then fails its own check that bit sync was exercised).
+Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 121 cycles from its grant to its ``res_valid`` cycle, 137 when it closes a block, 132 when it makes an estimate and 148 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 146 cycles after ``take``. A start occupies 13 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 148 + 4 = 1,780 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,503 cycles (``make test TESTS=trk_loop_unit``), and with every channel started without data bits, so that every dump closes a block, 1,647 cycles (``make sim TB=tb_trk_loop TOP=tb_trk_loop SEED=2 PLUSARGS=+no_bits_percent=100``, which then fails its own check that bit sync was exercised).
 
 Power
 -----
