@@ -318,7 +318,8 @@ void pull_in(const Options& options) {
 void hold(const Options& options, double cn0, double rate, const char* name) {
   const int trials = options.count ? options.count : 24;
   int kept = 0, locked = 0;
-  runs(options, trials, 11000 * kMs,
+  // a lock as late as PULL_IN_TIME after the start still has its 10 s
+  runs(options, trials, 13100 * kMs,
        [&](Random& random, int index) {
          Plan plan;
          plan.satellite = satellite(random, kPrns[index], cn0, random.uniform() < 0.5 ? -rate : rate);
@@ -424,7 +425,7 @@ void cn0(const Options& options) {
            plan.satellite = satellite(random, kPrns[index], level);
            return plan;
          },
-         [&](Bench& bench, int index, const Plan&) {
+         [&](Bench& bench, int index, const Plan& plan) {
            const ChannelLog& log = bench.logs()[index];
            double estimates = 0.0;
            int ticks = 0;
@@ -439,6 +440,9 @@ void cn0(const Options& options) {
              return;
            }
            const double mean = estimates / ticks;
+           if (options.verbose)
+             std::printf("cn0 %d dB-Hz prn %d: lock %.0f ms, mean estimate %.2f dB-Hz\n", level, plan.satellite.prn,
+                         log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample), mean);
            ++tracking;
            sum += mean;
            level_worst = std::max(level_worst, std::fabs(mean - level));
@@ -473,9 +477,9 @@ void loss(const Options& options) {
            if (delay < 0.0) ++early;
            worst = std::max(worst, delay);
            if (options.verbose)
-             std::printf("loss %.0f dB-Hz prn %d: lock %.0f ms, loss reported %.0f ms after the switch-off\n", level,
-                         plan.satellite.prn, log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
-                         delay);
+             std::printf("loss %.0f dB-Hz prn %d: lock %.0f ms, sync %.0f ms, loss reported %.0f ms after the switch-off\n",
+                         level, plan.satellite.prn, log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
+                         log.sync_sample < 0 ? -1.0 : ms_since(log.sync_sample, log.start_sample), delay);
          });
     const std::string name = "loss " + std::to_string(static_cast<int>(level)) + " dB-Hz: ";
     std::printf("%s%d of %d lost before the switch-off\n", name.c_str(), early, trials);
