@@ -198,7 +198,7 @@ detection:
 
 # tracking targets on the tracking model, seeds 80,000 and up (about 20 minutes, four processes)
 TRK_TRIALS := $(PYTHON) dv/py/sacq_tools.py trk_trials
-TRK_SUITES := bits:84000 pullin:80000 cn0:85000 track30:81000 track40:82000 code35:83000 loss:86000
+TRK_SUITES := bits:84000 pullin:80000 cn0:85000 track30:81000 track40:82000 code35:83000 loss:86000 noise:87000
 
 tracking:
 	@mkdir -p $(BUILD_DIR)/tracking
