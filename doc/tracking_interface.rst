@@ -230,7 +230,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x018
      - ``PLL_PULL_IN``
      - RW
-     - 0xFFFF_5F53
+     - 0xFFFF_8000
      - [15:0] ``K1``, [31:16] ``K2`` in pull-in
    * - 0x01C
      - ``PLL_TRACK``
@@ -250,22 +250,22 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x028
      - ``LOCK_CFG``
      - RW
-     - 0x0012_6448
+     - 0x0022_A06E
      - [7:0] ``LOCK_THRESHOLD`` and [15:8] ``LOSS_THRESHOLD``, in 2^-10 cycle, [19:16] ``LOCK_SHIFT``, [23:20] ``SYNC_SHIFT``
    * - 0x02C
      - ``LOCK_TIME``
      - RW
-     - 0x001E_0028
+     - 0x0050_0096
      - [15:0] ``LOCK_TIME``, [31:16] ``LOSS_TIME``, in milliseconds (dumps)
    * - 0x030
      - ``PULL_IN_CFG``
      - RW
-     - 0x3C08_0BB8
+     - 0x7806_0BB8
      - [15:0] ``PULL_IN_TIME`` in milliseconds, [23:16] ``BITSYNC_MARGIN``, [31:24] ``FLL_WIDE_TIME`` in milliseconds
    * - 0x034
      - ``CN0_CFG``
      - RW
-     - 0x0000_000A
+     - 0x010E_0008
      - [3:0] ``CN0_LOG``, [31:16] ``CN0_OFFSET`` (signed, 1/256 dB)
    * - 0x038
      - ``HIT_AGE``
@@ -508,7 +508,7 @@ The gains are those of the mode that the channel had before this dump (``PLL_PUL
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
 - ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
 
-``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset values of the gains, the lock and loss settings, ``PULL_IN_TIME`` and ``CN0_OFFSET`` were chosen on the reference model over development seeds that no target run uses. A second-order PLL of noise bandwidth ``B`` and damping ``zeta`` has ``K1 = 2 zeta omega_n x 262.4`` and ``K2 = omega_n^2 x 0.001 x 262.4 x 256`` with ``omega_n = B / 0.53`` for ``zeta = 0.707``, a first-order FLL has ``KF = 4 B x 262.4`` and a first-order DLL ``KD = 4 B x 2^32 / 16.368e6``. The reset PLL gains put ``K2`` at its largest value (``omega_n`` about 31 rad/s) with ``zeta`` about 1.5 in pull-in and 0.7 in track, the FLL has 10 Hz in pull-in and none in track, and the DLL 2 Hz and 1 Hz.
+``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset values of the gains, the lock and loss settings, ``PULL_IN_CFG`` and ``CN0_CFG`` were chosen on the reference model over development seeds (70,000 to 77,999) that no target run uses. A second-order PLL of noise bandwidth ``B`` and damping ``zeta`` has ``K1 = 2 zeta omega_n x 262.4`` and ``K2 = omega_n^2 x 0.001 x 262.4 x 256`` with ``omega_n = B / 0.53`` for ``zeta = 0.707``, a first-order FLL has ``KF = 4 B x 262.4`` and a first-order DLL ``KD = 4 B x 2^32 / 16.368e6``. The reset PLL gains put ``K2`` at its largest value (``omega_n`` about 31 rad/s), which a Doppler rate of 50 Hz/s needs, with ``zeta`` about 2.0 in pull-in and 0.7 in track. The FLL has 10 Hz in pull-in and none in track, and the DLL 2 Hz and 1 Hz. A channel enters track after its filtered phase error has stayed below 39 degrees for 150 ms and is lost after a net 80 dumps above 56 degrees, both filter shifts are 2, bit sync needs a margin of 6, the wide FLL range lasts 120 ms, and the C/N0 estimate is made every 256 ms with an offset of 1.05 dB. A longer ``LOCK_TIME`` makes a channel without a signal less likely to reach track but slows the pull-in at 35 dB-Hz.
 
 Lock and loss
 ~~~~~~~~~~~~~

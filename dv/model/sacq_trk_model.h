@@ -25,14 +25,14 @@ constexpr int64_t kLog2Db = 197283;
 
 // register reset values
 constexpr uint32_t kIfStepReset = 0x40000000u;
-constexpr uint32_t kPllPullInReset = 0xFFFF5F53u;
+constexpr uint32_t kPllPullInReset = 0xFFFF8000u;
 constexpr uint32_t kPllTrackReset = 0xFFFF2D39u;
 constexpr uint32_t kFllGainReset = 0x00002900u;
 constexpr uint32_t kDllGainReset = 0x041A0833u;
-constexpr uint32_t kLockCfgReset = 0x00126448u;
-constexpr uint32_t kLockTimeReset = 0x001E0028u;
-constexpr uint32_t kPullInCfgReset = 0x3C080BB8u;
-constexpr uint32_t kCn0CfgReset = 0x0000000Au;
+constexpr uint32_t kLockCfgReset = 0x0022A06Eu;
+constexpr uint32_t kLockTimeReset = 0x00500096u;
+constexpr uint32_t kPullInCfgReset = 0x78060BB8u;
+constexpr uint32_t kCn0CfgReset = 0x010E0008u;
 constexpr uint32_t kHitAgeReset = 8184000u;
 constexpr uint32_t kMeasPeriodReset = 1636800u;
 constexpr uint32_t kFifoCfgReset = 16u;
