@@ -252,14 +252,14 @@ localparam integer SBAS_PRN_LAST = 158;
 
 // register reset values
 localparam [31:0] TRK_IF_STEP_RESET = 32'h4000_0000;
-localparam [31:0] PLL_PULL_IN_RESET = 32'hFFFF_5F53;
+localparam [31:0] PLL_PULL_IN_RESET = 32'hFFFF_8000;
 localparam [31:0] PLL_TRACK_RESET = 32'hFFFF_2D39;
 localparam [31:0] FLL_GAIN_RESET = 32'h0000_2900;
 localparam [31:0] DLL_GAIN_RESET = 32'h041A_0833;
-localparam [31:0] LOCK_CFG_RESET = 32'h0012_6448;
-localparam [31:0] LOCK_TIME_RESET = 32'h001E_0028;
-localparam [31:0] PULL_IN_CFG_RESET = 32'h3C08_0BB8;
-localparam [31:0] CN0_CFG_RESET = 32'h0000_000A;
+localparam [31:0] LOCK_CFG_RESET = 32'h0022_A06E;
+localparam [31:0] LOCK_TIME_RESET = 32'h0050_0096;
+localparam [31:0] PULL_IN_CFG_RESET = 32'h7806_0BB8;
+localparam [31:0] CN0_CFG_RESET = 32'h010E_0008;
 localparam [31:0] HIT_AGE_RESET = 32'd8184000;
 localparam [31:0] MEAS_PERIOD_RESET = 32'd1636800;
 localparam [31:0] FIFO_CFG_RESET = 32'd16;
