@@ -19,6 +19,7 @@ rtl/trk/sacq_trk_cordic.v
 rtl/trk/sacq_trk_scale.v
 rtl/trk/sacq_trk_log.v
 rtl/trk/sacq_trk_log_table.v
+rtl/trk/sacq_trk_cn0_table.v
 rtl/common/sacq_ram_checker.sv
 rtl/trk/sacq_trk_loop_checker.sv
 dv/tb/trk/tb_trk_loop.sv

@@ -243,14 +243,15 @@ module tb_trk_loop;
     fll_gain = chance(30) ? FLL_GAIN_RESET : random32();
     dll_gain = chance(30) ? DLL_GAIN_RESET : random32();
     lock_cfg = {
-      12'd0,
+      8'd0,
+      4'(chance(70) ? random_range(0, 4) : random_range(0, 15)),
       4'(chance(70) ? random_range(0, 6) : random_range(0, 15)),
       8'(random_range(0, 255)),
       8'(random_range(0, 255))
     };
     if (chance(30)) lock_cfg = LOCK_CFG_RESET;
     lock_time = {16'(random_range(0, 40)), 16'(random_range(0, 12))};
-    pull_in_cfg = {8'd0, 8'(random_range(0, 6)), 16'(random_range(0, 300))};
+    pull_in_cfg = {8'(random_range(0, 80)), 8'(random_range(0, 6)), 16'(random_range(0, 300))};
     cn0_cfg = {16'(random32()), 12'd0, 4'(chance(80) ? random_range(0, 4) : random_range(0, 15))};
   endfunction
 
@@ -714,7 +715,7 @@ module tb_trk_loop;
     // quick lock and bit sync on steady signals, so that data bits come out
     lock_time = {16'd1000, 16'd2};
     pull_in_cfg = {8'd0, 8'd1, 16'd1500};
-    lock_cfg = {12'd0, 4'd3, 8'd0, 8'd64};
+    lock_cfg = {8'd0, 4'd0, 4'd0, 8'd255, 8'd128};
     cn0_cfg = {16'd0, 12'd0, 4'd2};
     realistic_percent = 100;
     rate_sigma = 0.0005;
@@ -734,12 +735,20 @@ module tb_trk_loop;
       run(150000);
       stop_all();
 
-      // an estimate on every dump is the longest dump
-      cn0_cfg[3:0] = 4'd0;
       burst();
       burst();
       stop_all();
     end
+
+    // the longest dump closes a one-period block and makes a C/N0 estimate, which every channel
+    // without data bits does at its 256th dump
+    no_bits_percent = 100;
+    lock_cfg = LOCK_CFG_RESET;
+    lock_time = LOCK_TIME_RESET;
+    pull_in_cfg = PULL_IN_CFG_RESET;
+    cn0_cfg[3:0] = 4'd0;
+    for (int b = 0; b < 256; b++) burst();
+    stop_all();
 
     // the RAM sleeps once every channel is idle
     waited = 0;
