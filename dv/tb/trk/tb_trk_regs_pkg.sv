@@ -70,14 +70,14 @@ package tb_trk_regs_pkg;
   // reset values
   localparam logic [31:0] ID_VALUE = 32'h5400_0C01;
   localparam logic [31:0] IF_STEP_RESET = 32'h4000_0000;
-  localparam logic [31:0] PLL_PULL_IN_RESET = 32'hFFFF_5F53;
-  localparam logic [31:0] PLL_TRACK_RESET = 32'hFFFF_5F53;
+  localparam logic [31:0] PLL_PULL_IN_RESET = 32'hFFFF_8000;
+  localparam logic [31:0] PLL_TRACK_RESET = 32'hFFFF_2D39;
   localparam logic [31:0] FLL_GAIN_RESET = 32'h0000_2900;
   localparam logic [31:0] DLL_GAIN_RESET = 32'h041A_0833;
-  localparam logic [31:0] LOCK_CFG_RESET = 32'h0004_4450;
-  localparam logic [31:0] LOCK_TIME_RESET = 32'h0028_001E;
-  localparam logic [31:0] PULL_IN_CFG_RESET = 32'h0008_0BB8;
-  localparam logic [31:0] CN0_CFG_RESET = 32'h0140_0007;
+  localparam logic [31:0] LOCK_CFG_RESET = 32'h0022_A06E;
+  localparam logic [31:0] LOCK_TIME_RESET = 32'h0050_0096;
+  localparam logic [31:0] PULL_IN_CFG_RESET = 32'h7806_0BB8;
+  localparam logic [31:0] CN0_CFG_RESET = 32'h010E_0008;
   localparam logic [31:0] HIT_AGE_RESET = 32'd8_184_000;
   localparam logic [31:0] MEAS_PERIOD_RESET = 32'd1_636_800;
   localparam logic [31:0] FIFO_CFG_RESET = 32'd16;
@@ -216,9 +216,9 @@ package tb_trk_regs_pkg;
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h000F_FFFF,
-      32'hFFFF_FFFF,
       32'h00FF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
       32'hFFFF_000F,
       32'h00FF_FFFF,
       32'hFFFF_FFFF,
