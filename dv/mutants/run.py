@@ -57,10 +57,19 @@ def read_dispositions(path):
         if len(words) < 3 or words[1] not in ("equivalent", "waived"):
             raise TableError(f"{path}:{number}: expected ID equivalent|waived REASON")
         dispositions[words[0]] = (words[1], words[2])
-    waived = [key for key, (kind, _) in dispositions.items() if kind == "waived"]
-    if len(waived) > MAX_WAIVED:
-        raise TableError(f"{path}: {len(waived)} mutants waived, at most {MAX_WAIVED} may be")
     return dispositions
+
+
+def check_waivers(rows, dispositions, path):
+    """At most MAX_WAIVED waivers among the rows of each block's 30, the acquisition's and the tracking's."""
+    blocks = {row["id"]: "tracking" if row["unit"].startswith("rtl/trk") else "acquisition" for row in rows}
+    for block in ("acquisition", "tracking"):
+        waived = [key for key, (kind, _) in dispositions.items() if kind == "waived" and blocks.get(key) == block]
+        if len(waived) > MAX_WAIVED:
+            raise TableError(f"{path}: {len(waived)} {block} mutants waived, at most {MAX_WAIVED} may be")
+    unknown = [key for key in dispositions if key not in blocks]
+    if unknown:
+        raise TableError(f"{path}: {' '.join(unknown)} not in the table")
 
 
 def locate(lines, row):
@@ -256,6 +265,7 @@ def main(argv=None):
     try:
         rows = read_table(args.table)
         dispositions = read_dispositions(args.dispositions)
+        check_waivers(rows, dispositions, args.dispositions)
         tests = {test.name: test for test in run_tests.read_tests(ROOT / "dv" / "tests.list")}
     except (TableError, OSError, run_tests.ListError) as error:
         print(f"mutants: {error}")
