@@ -20,7 +20,7 @@ name marks that test as an expected failure of ``make test``.
 - The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests retire 63, 61 and 70 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 60, 54 and 63 are normal results (95%, 89% and 90%), 2, 7 and 7 are aborted and 1, 0 and 0 are capture errors (``make test``). ``random_s2`` and ``random_large_s3`` retire no capture-error record and have no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.
-- Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``.
+- Mutants M05, M11, M41 and M49 are waived with the reasons in ``dv/mutants/dispositions.txt``. M41 keeps the tracking block's state RAM awake, which no test sees, because the tracking testbench checks no sleep pin.
 - A clean clone of the continuous-integration run (``.ci/run``) took 18 min 28 s and about 120 min of CPU time on the eight-core machine while other work ran beside it (``make lint`` 31 s, ``make elab`` 2 s, ``make test coverage`` 764 s, ``make formal`` 123 s, ``make mutants`` 188 s), with the tracking baseband's tests and the two system runs included. An earlier version of the run without the tracking block, held to two cores with ``taskset -c 0,1`` on a loaded machine, took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their builds.
 - The interface specification gives no length for the core's release sequence, so the top-level testbench checks ``s_apb_pready`` low only after the clk edges at which any reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises). It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
@@ -32,5 +32,5 @@ name marks that test as an expected failure of ``make test``.
 - The tracking baseband is synthesized (``make synth``, worst setup slack before repair +193.2 ps on ``clk`` and +857.6 ps on ``fe_clk``, 80,771 cells, met by 33 ps in the layout estimate) but not laid out, because ``make pnr`` and ``syn/config.mk`` take the two acquisition builds only. Its engine's worst case is measured: twelve dumps in one cycle are served within 1,563 cycles against 3,072 (``trk_loop_unit``).
 - The tracking baseband's power targets (no enabled clock on an idle channel, the engine's enable within 105% of its busy cycles, the state RAM asleep with no channel running) are not measured by any test.
 - The tracking testbench has no cover points of its own, so the 22 cover points of ``make coverage`` are the acquisition engine's.
-- The tracking baseband has no formal proofs and no drawn mutants. Its crossings, FIFO and arbiter are checked by bound assertions in simulation only.
+- The tracking baseband has no formal proofs. Its crossings, FIFO and arbiter are checked by bound assertions in simulation only.
 - A tracking measurement after more than 2^32 ms of tracking, and a hit with the Doppler -32,768 (whose carrier step wraps), are specified but not tested.
