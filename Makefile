@@ -181,7 +181,7 @@ formal:
 
 # planted faults, each in a copy of the tree, of the units whose mutants are
 # all killed, proved equivalent or waived
-MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common
+MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common rtl/trk
 
 # each mutant runs its test on the four-state simulator with one thread
 MUTANT_JOBS ?= $(NPROC)
