@@ -235,7 +235,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
    * - 0x01C
      - ``PLL_TRACK``
      - RW
-     - 0xFFFF_2D39
+     - 0xC000_2700
      - [15:0] ``K1``, [31:16] ``K2`` in track
    * - 0x020
      - ``FLL_GAIN``
@@ -508,7 +508,7 @@ The gains are those of the mode that the channel had before this dump (``PLL_PUL
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
 - ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
 
-``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset values of the gains, the lock and loss settings, ``PULL_IN_CFG`` and ``CN0_CFG`` were chosen on the reference model over development seeds (70,000 to 77,999) that no target run uses. A second-order PLL of noise bandwidth ``B`` and damping ``zeta`` has ``K1 = 2 zeta omega_n x 262.4`` and ``K2 = omega_n^2 x 0.001 x 262.4 x 256`` with ``omega_n = B / 0.53`` for ``zeta = 0.707``, a first-order FLL has ``KF = 4 B x 262.4`` and a first-order DLL ``KD = 4 B x 2^32 / 16.368e6``. The reset PLL gains put ``K2`` at its largest value (``omega_n`` about 31 rad/s), which a Doppler rate of 50 Hz/s needs, with ``zeta`` about 2.0 in pull-in and 0.7 in track. The FLL has 10 Hz in pull-in and none in track, and the DLL 2 Hz and 1 Hz. A channel enters track after its filtered phase error has stayed below 39 degrees for 150 ms and is lost after a net 80 dumps above 56 degrees, both filter shifts are 2, bit sync needs a margin of 6, the wide FLL range lasts 120 ms, and the C/N0 estimate is made every 256 ms with an offset of 1.05 dB. A longer ``LOCK_TIME`` makes a channel without a signal less likely to reach track but slows the pull-in at 35 dB-Hz.
+``W`` counts 2^-24 of a carrier step, and one carrier step is 2^32 / 16.368e6 Hz, about 1/262.4 Hz. The reset values of the gains, the lock and loss settings, ``PULL_IN_CFG`` and ``CN0_CFG`` were chosen on the reference model over development seeds (70,000 to 77,999) that no target run uses. A second-order PLL of noise bandwidth ``B`` and damping ``zeta`` has ``K1 = 2 zeta omega_n x 262.4`` and ``K2 = omega_n^2 x 0.001 x 262.4 x 256`` with ``omega_n = B / 0.53`` for ``zeta = 0.707``, a first-order FLL has ``KF = 4 B x 262.4`` and a first-order DLL ``KD = 4 B x 2^32 / 16.368e6``. In pull-in the reset PLL gains put ``K2`` at its largest value (``omega_n`` about 31 rad/s) with ``zeta`` about 2.0. In track they give ``omega_n`` about 27 rad/s and ``zeta`` about 0.7, which holds a Doppler rate of 50 Hz/s at 40 dB-Hz with a narrower noise bandwidth for 30 dB-Hz. The FLL has 10 Hz in pull-in and none in track, and the DLL 2 Hz and 1 Hz. A channel enters track after its filtered phase error has stayed below 39 degrees for 150 ms and is lost after a net 80 dumps above 56 degrees, both filter shifts are 2, bit sync needs a margin of 6, the wide FLL range lasts 120 ms, and the C/N0 estimate is made every 256 ms with an offset of 1.05 dB. A longer ``LOCK_TIME`` makes a channel without a signal less likely to reach track but slows the pull-in at 35 dB-Hz.
 
 Lock and loss
 ~~~~~~~~~~~~~

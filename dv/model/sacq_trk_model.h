@@ -26,7 +26,7 @@ constexpr int64_t kLog2Db = 197283;
 // register reset values
 constexpr uint32_t kIfStepReset = 0x40000000u;
 constexpr uint32_t kPllPullInReset = 0xFFFF8000u;
-constexpr uint32_t kPllTrackReset = 0xFFFF2D39u;
+constexpr uint32_t kPllTrackReset = 0xC0002700u;
 constexpr uint32_t kFllGainReset = 0x00002900u;
 constexpr uint32_t kDllGainReset = 0x041A0833u;
 constexpr uint32_t kLockCfgReset = 0x0022A06Eu;

@@ -71,7 +71,7 @@ package tb_trk_regs_pkg;
   localparam logic [31:0] ID_VALUE = 32'h5400_0C01;
   localparam logic [31:0] IF_STEP_RESET = 32'h4000_0000;
   localparam logic [31:0] PLL_PULL_IN_RESET = 32'hFFFF_8000;
-  localparam logic [31:0] PLL_TRACK_RESET = 32'hFFFF_2D39;
+  localparam logic [31:0] PLL_TRACK_RESET = 32'hC000_2700;
   localparam logic [31:0] FLL_GAIN_RESET = 32'h0000_2900;
   localparam logic [31:0] DLL_GAIN_RESET = 32'h041A_0833;
   localparam logic [31:0] LOCK_CFG_RESET = 32'h0022_A06E;
