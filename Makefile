@@ -40,7 +40,7 @@ help:
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
 	@echo "make pnr         each build placed and routed at both corners and proved against its RTL, in $(BUILD_DIR)/pnr"
 	@echo "make detection   200-trial detection and false-alarm runs on the reference model, and the detection bound"
-	@echo "make tracking    tracking targets on the tracking model (about 20 minutes)"
+	@echo "make tracking    tracking targets on the tracking model (about 5 minutes)"
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
 	@echo "make throughput  cycles per PRN over a 32-job queue in both builds"
 	@echo "make power       clock enables when idle and during a job in both builds"
@@ -196,7 +196,7 @@ detection:
 	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm \
 		model_detection_bound
 
-# tracking targets on the tracking model, seeds 80,000 and up (about 20 minutes, four processes)
+# tracking targets on the tracking model, seeds 80,000 and up (about 5 minutes, four processes)
 TRK_TRIALS := $(PYTHON) dv/py/sacq_tools.py trk_trials
 TRK_SUITES := bits:84000 pullin:80000 cn0:85000 track30:81000 track40:82000 code35:83000 loss:86000 noise:87000
 
