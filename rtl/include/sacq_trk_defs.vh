@@ -253,7 +253,7 @@ localparam integer SBAS_PRN_LAST = 158;
 // register reset values
 localparam [31:0] TRK_IF_STEP_RESET = 32'h4000_0000;
 localparam [31:0] PLL_PULL_IN_RESET = 32'hFFFF_8000;
-localparam [31:0] PLL_TRACK_RESET = 32'hFFFF_2D39;
+localparam [31:0] PLL_TRACK_RESET = 32'hC000_2700;
 localparam [31:0] FLL_GAIN_RESET = 32'h0000_2900;
 localparam [31:0] DLL_GAIN_RESET = 32'h041A_0833;
 localparam [31:0] LOCK_CFG_RESET = 32'h0022_A06E;
