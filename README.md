@@ -41,7 +41,7 @@ Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS rece
 The tracking baseband `sacq_trk` has these features:
 
 - Twelve channels, each with a 32-bit carrier NCO and the acquisition engine's 3-bit tables, a 32-bit code NCO at a nominal step of 2^28, a G1/G2 generator whose G2 initial state selects any GPS, SBAS or QZSS L1 C/A code, early, prompt and late replicas half a chip apart and six 18-bit accumulators dumped at every code epoch.
-- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in, a carrier-aided normalized early-minus-late DLL, phase lock and loss detectors, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps. Its per-channel state lives in one single-port RAM.
+- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds), a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
 - Results commit exactly 4,096 samples after the epoch they came from, so every value software sees depends on the samples alone, and a generation number per channel discards the results of a stopped channel.
 - A handoff that checks each hit's PRN and age, takes the lowest idle channel and steps the hit's code epoch to a start sample at the Doppler-scaled code period, and software starts and stops by register.
 - Measurement ticks that latch every channel's code phase, epoch and bit counts, carrier cycles and phase, with the tick's sample count.
@@ -109,16 +109,17 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +193.2 ps / +857.6 ps (80,771 cells) | `make synth` |
-| Dumps of twelve channels with their epochs in one cycle, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,563 cycles | `make test TESTS=trk_loop_unit` |
-| Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 92.5% (185 of 200), median 219 ms | `make tracking` |
-| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 13 of 24 locked after the hit, none kept 10 s | `make tracking` |
+| Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
+| Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
+| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
 | Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 24 trials | every trial | 24 of 24 | `make tracking` |
-| RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0130 chip | `make tracking` |
-| Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 78.5% (157 of 200, none at a wrong millisecond) | `make tracking` |
-| Bit errors at 35 dB-Hz | none in 1,500 bits | none in 14,884 bits | `make tracking` |
-| C/N0 within 1 dB, 1 s mean, 30 to 45 dB-Hz, 192 channels | every channel | every tracking channel from 33 to 43 dB-Hz, 47 of 192 not tracking or outside 1 dB (worst 3.2 dB) | `make tracking` |
-| Loss reported within 200 ms of the switch-off, 24 trials at 35 / 45 dB-Hz | every trial | 18 of 24 (6 lost before the switch-off) / 24 of 24, slowest 160 ms | `make tracking` |
-| No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 17 of 24 | `make tracking` |
+| RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0136 chip | `make tracking` |
+| Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 100% (200 of 200, none at a wrong millisecond), 50% within 550 ms, 99% within 914 ms, slowest 1,154 ms | `make tracking` |
+| Bit errors at 35 dB-Hz | none in 1,500 bits | none in 19,049 bits | `make tracking` |
+| C/N0 within 1 dB, 1 s mean, 30 to 45 dB-Hz, 192 channels | every channel | 189 of 192, worst 1.225 dB | `make tracking` |
+| Loss reported within 200 ms of the switch-off, 24 trials at 35 / 45 dB-Hz | every trial | 24 of 24 / 24 of 24, slowest 126 ms / 117 ms | `make tracking` |
+| No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 24 of 24 | `make tracking` |
+| Channels that reach track with no signal, 48 trials | none set | 8 of 48 (16.7%) | `make tracking` |
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
 
