@@ -28,6 +28,7 @@ name marks that test as an expected failure of ``make test``.
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
 - At 30 dB-Hz the reference model keeps lock for 10 s after a hit in 19 of 24 trials (``make tracking``), against all of them, while the short run ``trk_track30_short`` keeps 12 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 2 of those are lost later. On the development seeds (70,000 to 77,999) the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips. The hold trials run for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. Three attempts were made on the development seeds: the choice of the lock and loss settings; a ``LOSS_TIME`` of 100 and 120 dumps with the earlier track PLL of ``omega_n`` 31 rad/s, which kept 42 and 44 of 48 trials against 41 but put the slowest loss report at 35 dB-Hz at 197 and 217 ms; and the track PLL of ``omega_n`` 27 rad/s of the reset value, which kept 130 of 144 trials against 121 of 144 over three seed sets and held the 50 Hz/s ramp at 40 dB-Hz in 72 of 72.
 - ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.225 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.625 dB low at 30 dB-Hz. A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against less than 0.25 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
+- A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. No target covers these channels and no trial measures them. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
 - A channel started without any signal reaches track within ``PULL_IN_TIME`` in 8 of 48 trials (16.7%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), lock kept 10 s at 40 dB-Hz with 50 Hz/s in 24 of 24, an RMS code error of 0.0136 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz, bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,049 bits, and every loss reported within 200 ms (slowest 126 ms at 35 dB-Hz and 117 ms at 45 dB-Hz).
 - The tracking baseband is synthesized (``make synth``, worst setup slack before repair +193.2 ps on ``clk`` and +857.6 ps on ``fe_clk``, 80,771 cells, met by 33 ps in the layout estimate) but not laid out, because ``make pnr`` and ``syn/config.mk`` take the two acquisition builds only. Its engine's worst case is measured: twelve dumps in one cycle are served within 1,563 cycles against 3,072 (``trk_loop_unit``).
 - The tracking baseband's power targets (no enabled clock on an idle channel, the engine's enable within 105% of its busy cycles, the state RAM asleep with no channel running) are not measured by any test.
