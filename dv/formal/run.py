@@ -103,6 +103,7 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=900)
     args = parser.parse_args(argv)
+    args.out = args.out.resolve()
 
     jobs = read_jobs(set(args.names))
     if not jobs:
