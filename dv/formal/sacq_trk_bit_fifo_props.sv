@@ -20,7 +20,7 @@ module sacq_trk_bit_fifo_props (
   localparam integer DEPTH = 32;
   localparam integer HELD_W = 7;
   localparam integer STORED_W = 21;
-  localparam [HELD_W-1:0] DEPTH_HELD = DEPTH;
+  localparam [HELD_W-1:0] DEPTH_HELD = 7'd32;
 
   // choice of the entry to follow
 `ifdef FORMAL

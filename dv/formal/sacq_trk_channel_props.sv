@@ -28,14 +28,12 @@ module sacq_trk_channel_props (
 `endif
 
   reg dump_stale;
-  reg flight;
   reg flight_stale;
   reg pending_stale;
 
   always @(posedge fe_gclk) begin
     if (!fe_rst_n) begin
       dump_stale    <= 1'b0;
-      flight        <= 1'b0;
       flight_stale  <= 1'b0;
       pending_stale <= 1'b0;
     end else begin
@@ -46,15 +44,9 @@ module sacq_trk_channel_props (
       end
 
       if (take && req_dump) begin
-        flight       <= 1'b1;
         flight_stale <= dump_stale || run_end;
-      end else begin
-        if (res_valid) begin
-          flight <= 1'b0;
-        end
-        if (run_end) begin
-          flight_stale <= 1'b1;
-        end
+      end else if (run_end) begin
+        flight_stale <= 1'b1;
       end
 
       if (res_accept) begin

@@ -13,6 +13,13 @@ rtl/seq/sacq_frame_issue.v
 rtl/seq/sacq_row_collect.v
 rtl/seq/sacq_retire.v
 rtl/seq/sacq_serial_multiplier.v
+rtl/common/sacq_reset_sync.v
+rtl/trk/sacq_trk_bit_fifo.v
+rtl/trk/sacq_trk_bridge.v
+rtl/trk/sacq_trk_handoff.v
+rtl/trk/sacq_trk_prn_table.v
+rtl/trk/sacq_trk_channel.v
+rtl/trk/sacq_trk_code_gen.v
 rtl/common/sacq_fifo_checker.sv
 rtl/common/sacq_ram_checker.sv
 rtl/seq/sacq_seq_checker.sv
@@ -22,4 +29,8 @@ dv/formal/formal_async_fifo.sv
 dv/formal/formal_arb.sv
 dv/formal/formal_code_ram.sv
 dv/formal/formal_seq.sv
+dv/formal/formal_trk_bit_fifo.sv
+dv/formal/formal_trk_handoff.sv
+dv/formal/formal_trk_channel.sv
+dv/formal/formal_trk_bridge.sv
 dv/formal/tb_formal.sv

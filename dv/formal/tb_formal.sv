@@ -205,6 +205,131 @@ module tb_formal;
       .fine_busy         (1'b0)
   );
 
+  // tracking bit fifo, on the core clock
+  logic [ 11:0] bit_push_valid;
+  logic [ 11:0] bit_push_bit;
+  logic [191:0] bit_push_index;
+  logic         bit_pop;
+  logic [  5:0] bit_threshold;
+  int           bit_push_percent = 20;
+
+  formal_trk_bit_fifo bit_fifo (
+      .fe_clk    (clk),
+      .fe_rst_n  (rst_n),
+      .push_valid(bit_push_valid),
+      .push_bit  (bit_push_bit),
+      .push_index(bit_push_index),
+      .pop       (bit_pop),
+      .threshold (bit_threshold)
+  );
+
+  // tracking handoff, with a sample count that advances every cycle
+  logic [63:0] count = 64'd100000;
+  logic        ho_hit_valid = 1'b0;
+  logic [ 7:0] ho_hit_prn;
+  logic [ 7:0] ho_hit_seq;
+  logic [13:0] ho_hit_code_phase;
+  logic [15:0] ho_hit_doppler;
+  logic [63:0] ho_hit_start_count;
+  logic        ho_hit_taken = 1'b0;
+  logic        ho_sw_start;
+  logic [ 3:0] ho_sw_channel;
+  logic [63:0] ho_sw_sample;
+  logic [31:0] ho_sw_code;
+  logic [31:0] ho_sw_carrier;
+  logic [11:0] ho_release;
+
+  formal_trk_handoff handoff (
+      .fe_clk          (clk),
+      .fe_rst_n        (rst_n),
+      .count           (count),
+      .if_step         (32'h4000_0000),
+      .hit_age         (24'd8184000),
+      .hit_valid       (ho_hit_valid),
+      .hit_prn         (ho_hit_prn),
+      .hit_seq         (ho_hit_seq),
+      .hit_code_phase  (ho_hit_code_phase),
+      .hit_doppler     (ho_hit_doppler),
+      .hit_start_count (ho_hit_start_count),
+      .sw_start        (ho_sw_start),
+      .sw_start_channel(ho_sw_channel),
+      .sw_start_g2     (10'h3a5),
+      .sw_start_sample (ho_sw_sample),
+      .sw_start_code   (ho_sw_code),
+      .sw_start_carrier(ho_sw_carrier),
+      .sw_start_no_bits(1'b0),
+      .ch_release      (ho_release)
+  );
+
+  always @(posedge clk) begin
+    count <= count + 64'd1;
+    ho_hit_taken <= ho_hit_valid && handoff.hit_take;
+  end
+
+  // tracking channel, with a loop engine that follows the order the proof
+  // assumes: one dump in flight, its result named with the dump's generation.
+  // A quarter of the dumps see a stop while they are in flight.
+  localparam logic [31:0] CH_CODE_STEP = 32'h3800_0000;
+
+  logic [  1:0] ch_sample;
+  logic         ch_start_valid;
+  logic [219:0] ch_start_data;
+  logic         ch_stop;
+  logic         ch_take;
+  logic         ch_done;
+  logic         ch_res_valid;
+  logic [102:0] ch_res_data;
+  int           ch_engine_wait = 0;
+  logic         ch_stop_planned = 1'b0;
+
+  formal_trk_channel channel (
+      .fe_clk     (clk),
+      .fe_rst_n   (rst_n),
+      .count      (count),
+      .count_valid(1'b1),
+      .sample     (ch_sample),
+      .start_valid(ch_start_valid),
+      .start_data (ch_start_data),
+      .stop       (ch_stop),
+      .take       (ch_take),
+      .done       (ch_done),
+      .res_valid  (ch_res_valid),
+      .res_data   (ch_res_data)
+  );
+
+  // tracking crossings, the front end on the crossing FIFO's write clock
+  logic         br_arst_n;
+  logic         br_fe_arst_n;
+  logic         br_psel = 1'b0;
+  logic         br_penable = 1'b0;
+  logic         br_pwrite;
+  logic [ 11:0] br_paddr;
+  logic [ 31:0] br_pwdata;
+  logic [  3:0] br_pstrb;
+  logic         br_hit_offer = 1'b0;
+  logic [109:0] br_hit_fields;
+  logic         br_take_enable;
+  logic [ 31:0] br_rdata;
+  logic         br_slverr;
+
+  formal_trk_bridge bridge (
+      .clk        (clk),
+      .arst_n     (br_arst_n),
+      .fe_clk     (wr_clk),
+      .fe_arst_n  (br_fe_arst_n),
+      .apb_psel   (br_psel),
+      .apb_penable(br_penable),
+      .apb_pwrite (br_pwrite),
+      .apb_paddr  (br_paddr),
+      .apb_pwdata (br_pwdata),
+      .apb_pstrb  (br_pstrb),
+      .hit_offer  (br_hit_offer),
+      .hit_fields (br_hit_fields),
+      .take_enable(br_take_enable),
+      .rdata      (br_rdata),
+      .slverr     (br_slverr)
+  );
+
   // stimulus on the core clock
   logic [7:0] next_seq = 8'd0;
   int seq_abort_wait = 0;
@@ -255,6 +380,130 @@ module tb_formal;
     if (chance(1)) begin
       seq_filled <= 4'($urandom);
     end
+  end
+
+  // tracking stimulus on the core clock
+  always @(negedge clk) begin
+    if (chance(1)) begin
+      bit_push_percent <= chance(50) ? 40 : 5;
+    end
+    for (int channel_index = 0; channel_index < 12; channel_index++) begin
+      bit_push_valid[channel_index] <= chance(bit_push_percent);
+    end
+    bit_push_bit   <= 12'($urandom);
+    bit_push_index <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    bit_pop        <= chance(bit_push_percent == 40 ? 35 : 80);
+    bit_threshold  <= 6'($urandom % 34);
+
+    if (!ho_hit_valid || ho_hit_taken) begin
+      ho_hit_valid       <= rst_n && chance(20);
+      ho_hit_prn         <= chance(90) ? 8'(1 + $urandom % 32) : 8'($urandom);
+      ho_hit_seq         <= 8'($urandom);
+      ho_hit_code_phase  <= 14'($urandom % 16368);
+      ho_hit_doppler     <= 16'($urandom % 41) - 16'd20;
+      ho_hit_start_count <= chance(5) ? count + 64'd50 : count - 64'($urandom % 4000);
+    end
+    ho_sw_start   <= chance(3);
+    ho_sw_channel <= 4'($urandom % 14);
+    ho_sw_sample  <= count + 64'd8000 + 64'($urandom % 2000);
+    ho_sw_code    <= $urandom;
+    ho_sw_carrier <= 32'h4000_0000 + 32'($urandom % 65536);
+    for (int channel_index = 0; channel_index < 12; channel_index++) begin
+      ho_release[channel_index] <= chance(2);
+    end
+
+    // channel: starts while idle, rare stops, and the engine's answers
+    ch_sample      <= 2'($urandom);
+    ch_start_valid <= channel.idle && chance(5);
+    ch_start_data  <= '0;
+    ch_start_data[10+:64]  <= count + 64'(20 + $urandom % 200);
+    ch_start_data[74+:32]  <= $urandom;
+    ch_start_data[106+:32] <= 32'h4000_0000 + 32'($urandom % 65536);
+    ch_start_data[138+:32] <= CH_CODE_STEP;
+    ch_stop        <= channel.in_flight_reg && ch_stop_planned && ch_engine_wait == 5;
+    ch_take        <= 1'b0;
+    ch_done        <= 1'b0;
+    ch_res_valid   <= 1'b0;
+    if (channel.in_flight_reg) begin
+      if (ch_engine_wait == 0) begin
+        ch_res_valid <= 1'b1;
+        ch_res_data  <= {$urandom, $urandom, $urandom, $urandom};
+        ch_res_data[32+:32] <= CH_CODE_STEP;
+        ch_res_data[64+:4]  <= channel.flight_generation_reg;
+        ch_res_data[84]     <= chance(3);
+      end else begin
+        ch_engine_wait <= ch_engine_wait - 1;
+      end
+    end else if (channel.req && !ch_take && !ch_res_valid && chance(30)) begin
+      if (channel.req_kind == 2'd0) begin
+        ch_take         <= 1'b1;
+        ch_engine_wait  <= 10 + int'($urandom % 300);
+        ch_stop_planned <= chance(25);
+      end else begin
+        ch_done <= 1'b1;
+      end
+    end
+
+    // apb master and hit source, reset with the bus side
+    if (!bridge.rst_n) begin
+      br_psel    <= 1'b0;
+      br_penable <= 1'b0;
+    end else if (bridge.psel_reg && !bridge.penable_reg) begin
+      br_penable <= 1'b1;
+    end else if (!(bridge.psel_reg && bridge.penable_reg && !bridge.pready)) begin
+      br_psel    <= chance(40);
+      br_penable <= 1'b0;
+      br_pwrite  <= chance(50);
+      br_paddr   <= 12'($urandom);
+      br_pwdata  <= $urandom;
+      br_pstrb   <= chance(90) ? 4'hf : 4'($urandom);
+    end
+    if (!bridge.rst_n) begin
+      br_hit_offer <= 1'b0;
+    end else if (!(bridge.hit_valid_reg && !bridge.hit_ready)) begin
+      br_hit_offer  <= chance(30);
+      br_hit_fields <= {$urandom, $urandom, $urandom, $urandom};
+    end
+  end
+
+  // crossing resets, each pin held low for 40 core cycles at random times
+  int br_reset_wait = 3000;
+
+  always @(negedge clk) begin
+    if (br_reset_wait == 0) begin
+      br_reset_wait <= 2000 + int'($urandom % 3000);
+    end else begin
+      br_reset_wait <= br_reset_wait - 1;
+    end
+  end
+
+  // The pins fall from unknown at time 0, so the synchronizers are cleared
+  // before the first clock edge.
+  initial begin
+    br_arst_n    = 1'b0;
+    br_fe_arst_n = 1'b0;
+    repeat (8) @(negedge clk);
+    br_arst_n    = 1'b1;
+    br_fe_arst_n = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (br_reset_wait == 0) begin
+        if (chance(50)) begin
+          br_arst_n = 1'b0;
+        end else begin
+          br_fe_arst_n = 1'b0;
+        end
+        repeat (40) @(negedge clk);
+        br_arst_n    = 1'b1;
+        br_fe_arst_n = 1'b1;
+      end
+    end
+  end
+
+  always @(negedge wr_clk) begin
+    br_take_enable <= chance(60);
+    br_rdata       <= $urandom;
+    br_slverr      <= chance(20);
   end
 
   // requests, and sleep that rises only for a bank nobody requests in that cycle
@@ -319,6 +568,12 @@ module tb_formal;
   int arb_checks = 0;
   int code_checks = 0;
   int seq_checks = 0;
+  int bit_checks = 0;
+  int handoff_checks = 0;
+  int channel_checks = 0;
+  int channel_drops = 0;
+  int apb_checks = 0;
+  int hit_checks = 0;
 
   always @(posedge clk) begin
     if (fifo3.dut.u_fifo_props.watched_out) fifo_checks <= fifo_checks + 1;
@@ -329,6 +584,16 @@ module tb_formal;
       code_checks <= code_checks + 1;
     end
     if (seq.dut.u_seq_props.watched_out) seq_checks <= seq_checks + 1;
+    if (bit_fifo.dut.u_bit_fifo_props.watched_head && bit_fifo.dut.u_bit_fifo_props.popped) begin
+      bit_checks <= bit_checks + 1;
+    end
+    if (handoff.dut.u_handoff_props.picks != 12'd0) handoff_checks <= handoff_checks + 1;
+    if (channel.dut.u_channel_props.commit_apply) channel_checks <= channel_checks + 1;
+    if (channel.dut.u_channel_props.res_valid && channel.dut.u_channel_props.flight_stale) begin
+      channel_drops <= channel_drops + 1;
+    end
+    if (bridge.dut.u_bridge_props.apb_checked && bridge.pready && !bridge.pslverr) apb_checks <= apb_checks + 1;
+    if (bridge.dut.u_bridge_props.hit_checked && bridge.hit_ready) hit_checks <= hit_checks + 1;
   end
 
   always @(posedge rd_clk) begin
@@ -347,7 +612,11 @@ module tb_formal;
     repeat (CYCLES / 2) @(posedge clk);
     $display("tb_formal: checks fifo %0d, crossing %0d, arbiter %0d, code RAM %0d, sequencer %0d",
              fifo_checks, async_checks, arb_checks, code_checks, seq_checks);
-    if (fifo_checks == 0 || async_checks == 0 || arb_checks == 0 || code_checks == 0 || seq_checks == 0) begin
+    $display("tb_formal: tracking checks bit fifo %0d, handoff %0d, commits %0d, stale results %0d, apb %0d, hits %0d",
+             bit_checks, handoff_checks, channel_checks, channel_drops, apb_checks, hit_checks);
+    if (fifo_checks == 0 || async_checks == 0 || arb_checks == 0 || code_checks == 0 || seq_checks == 0 ||
+        bit_checks == 0 || handoff_checks == 0 || channel_checks == 0 || channel_drops == 0 || apb_checks == 0 ||
+        hit_checks == 0) begin
       $fatal(1, "tb_formal: a property was never exercised");
     end
     $display("tb_formal: PASSED");
