@@ -9,3 +9,4 @@ dv/formal/sacq_trk_bit_fifo_props.sv
 dv/formal/sacq_trk_bridge_props.sv
 dv/formal/sacq_trk_handoff_props.sv
 dv/formal/sacq_trk_channel_props.sv
+dv/formal/sacq_trk_loop_props.sv

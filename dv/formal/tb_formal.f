@@ -20,6 +20,13 @@ rtl/trk/sacq_trk_handoff.v
 rtl/trk/sacq_trk_prn_table.v
 rtl/trk/sacq_trk_channel.v
 rtl/trk/sacq_trk_code_gen.v
+rtl/trk/sacq_trk_loop.v
+rtl/trk/sacq_trk_loop_alu.v
+rtl/trk/sacq_trk_loop_update.v
+rtl/trk/sacq_trk_cordic.v
+rtl/trk/sacq_trk_scale.v
+rtl/trk/sacq_trk_log.v
+rtl/trk/sacq_trk_log_table.v
 rtl/common/sacq_fifo_checker.sv
 rtl/common/sacq_ram_checker.sv
 rtl/seq/sacq_seq_checker.sv
@@ -33,4 +40,5 @@ dv/formal/formal_trk_bit_fifo.sv
 dv/formal/formal_trk_handoff.sv
 dv/formal/formal_trk_channel.sv
 dv/formal/formal_trk_bridge.sv
+dv/formal/formal_trk_loop.sv
 dv/formal/tb_formal.sv

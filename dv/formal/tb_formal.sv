@@ -297,6 +297,21 @@ module tb_formal;
       .res_data   (ch_res_data)
   );
 
+  // tracking loop engine, with twelve channels that raise requests at random
+  logic [11:0] lp_raise;
+  logic [23:0] lp_raise_kind;
+  logic [47:0] lp_raise_generation;
+  logic [11:0] lp_restart;
+
+  formal_trk_loop loop_engine (
+      .fe_clk          (clk),
+      .fe_rst_n        (rst_n),
+      .raise           (lp_raise),
+      .raise_kind      (lp_raise_kind),
+      .raise_generation(lp_raise_generation),
+      .restart         (lp_restart)
+  );
+
   // tracking crossings, the front end on the crossing FIFO's write clock
   logic         br_arst_n;
   logic         br_fe_arst_n;
@@ -444,6 +459,14 @@ module tb_formal;
       end
     end
 
+    // loop engine requests, mostly dumps
+    for (int channel_index = 0; channel_index < 12; channel_index++) begin
+      lp_raise[channel_index] <= chance(2);
+      lp_raise_kind[channel_index*2+:2] <= chance(80) ? 2'd0 : 2'(1 + $urandom % 2);
+      lp_restart[channel_index] <= chance(1);
+    end
+    lp_raise_generation <= {$urandom, $urandom};
+
     // apb master and hit source, reset with the bus side
     if (!bridge.rst_n) begin
       br_psel    <= 1'b0;
@@ -574,6 +597,7 @@ module tb_formal;
   int channel_drops = 0;
   int apb_checks = 0;
   int hit_checks = 0;
+  int loop_checks = 0;
 
   always @(posedge clk) begin
     if (fifo3.dut.u_fifo_props.watched_out) fifo_checks <= fifo_checks + 1;
@@ -594,6 +618,7 @@ module tb_formal;
     end
     if (bridge.dut.u_bridge_props.apb_checked && bridge.pready && !bridge.pslverr) apb_checks <= apb_checks + 1;
     if (bridge.dut.u_bridge_props.hit_checked && bridge.hit_ready) hit_checks <= hit_checks + 1;
+    if (loop_engine.res_valid != 12'd0) loop_checks <= loop_checks + 1;
   end
 
   always @(posedge rd_clk) begin
@@ -612,11 +637,11 @@ module tb_formal;
     repeat (CYCLES / 2) @(posedge clk);
     $display("tb_formal: checks fifo %0d, crossing %0d, arbiter %0d, code RAM %0d, sequencer %0d",
              fifo_checks, async_checks, arb_checks, code_checks, seq_checks);
-    $display("tb_formal: tracking checks bit fifo %0d, handoff %0d, commits %0d, stale results %0d, apb %0d, hits %0d",
-             bit_checks, handoff_checks, channel_checks, channel_drops, apb_checks, hit_checks);
+    $display("tb_formal: tracking checks bit fifo %0d, handoff %0d, commits %0d, stale results %0d, apb %0d, hits %0d, engine results %0d",
+             bit_checks, handoff_checks, channel_checks, channel_drops, apb_checks, hit_checks, loop_checks);
     if (fifo_checks == 0 || async_checks == 0 || arb_checks == 0 || code_checks == 0 || seq_checks == 0 ||
         bit_checks == 0 || handoff_checks == 0 || channel_checks == 0 || channel_drops == 0 || apb_checks == 0 ||
-        hit_checks == 0) begin
+        hit_checks == 0 || loop_checks == 0) begin
       $fatal(1, "tb_formal: a property was never exercised");
     end
     $display("tb_formal: PASSED");
