@@ -9,7 +9,7 @@ reach: mode cover
 reach: depth 40
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
