@@ -21,6 +21,15 @@ rtl/trk/sacq_trk_prn_table.v
 rtl/trk/sacq_trk_channel.v
 rtl/trk/sacq_trk_code_gen.v
 rtl/trk/sacq_trk_loop.v
+rtl/trk/sacq_trk_loop_arb.v
+rtl/trk/sacq_trk_loop_seq.v
+rtl/trk/sacq_trk_loop_state.v
+rtl/trk/sacq_trk_loop_freq.v
+rtl/trk/sacq_trk_loop_disc.v
+rtl/trk/sacq_trk_loop_filter.v
+rtl/trk/sacq_trk_loop_lock.v
+rtl/trk/sacq_trk_loop_bits.v
+rtl/trk/sacq_trk_loop_cn0.v
 rtl/trk/sacq_trk_loop_alu.v
 rtl/trk/sacq_trk_loop_update.v
 rtl/trk/sacq_trk_cordic.v
