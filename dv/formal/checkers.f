@@ -10,3 +10,4 @@ dv/formal/sacq_trk_bridge_props.sv
 dv/formal/sacq_trk_handoff_props.sv
 dv/formal/sacq_trk_channel_props.sv
 dv/formal/sacq_trk_loop_props.sv
+dv/formal/sacq_trk_loop_arb_props.sv

@@ -598,6 +598,7 @@ module tb_formal;
   int apb_checks = 0;
   int hit_checks = 0;
   int loop_checks = 0;
+  int grant_checks = 0;
 
   always @(posedge clk) begin
     if (fifo3.dut.u_fifo_props.watched_out) fifo_checks <= fifo_checks + 1;
@@ -619,6 +620,9 @@ module tb_formal;
     if (bridge.dut.u_bridge_props.apb_checked && bridge.pready && !bridge.pslverr) apb_checks <= apb_checks + 1;
     if (bridge.dut.u_bridge_props.hit_checked && bridge.hit_ready) hit_checks <= hit_checks + 1;
     if (loop_engine.res_valid != 12'd0) loop_checks <= loop_checks + 1;
+    if (loop_engine.dut.u_arb.grant && loop_engine.dut.u_arb.u_arb_props.passed != '0) begin
+      grant_checks <= grant_checks + 1;
+    end
   end
 
   always @(posedge rd_clk) begin
@@ -637,11 +641,13 @@ module tb_formal;
     repeat (CYCLES / 2) @(posedge clk);
     $display("tb_formal: checks fifo %0d, crossing %0d, arbiter %0d, code RAM %0d, sequencer %0d",
              fifo_checks, async_checks, arb_checks, code_checks, seq_checks);
-    $display("tb_formal: tracking checks bit fifo %0d, handoff %0d, commits %0d, stale results %0d, apb %0d, hits %0d, engine results %0d",
-             bit_checks, handoff_checks, channel_checks, channel_drops, apb_checks, hit_checks, loop_checks);
+    $display("tb_formal: tracking checks bit fifo %0d, handoff %0d, commits %0d, stale results %0d",
+             bit_checks, handoff_checks, channel_checks, channel_drops);
+    $display("tb_formal: tracking checks apb %0d, hits %0d, engine results %0d, grants past a waiting channel %0d",
+             apb_checks, hit_checks, loop_checks, grant_checks);
     if (fifo_checks == 0 || async_checks == 0 || arb_checks == 0 || code_checks == 0 || seq_checks == 0 ||
         bit_checks == 0 || handoff_checks == 0 || channel_checks == 0 || channel_drops == 0 || apb_checks == 0 ||
-        hit_checks == 0 || loop_checks == 0) begin
+        hit_checks == 0 || loop_checks == 0 || grant_checks == 0) begin
       $fatal(1, "tb_formal: a property was never exercised");
     end
     $display("tb_formal: PASSED");
