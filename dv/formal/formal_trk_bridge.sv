@@ -113,20 +113,20 @@ module formal_trk_bridge #(
 
   // APB master and hit source, registered on clk so that they change only
   // at its edges, and held by the protocol while waiting
-  reg         psel_reg;
-  reg         penable_reg;
-  reg         pwrite_reg;
-  reg [ 11:0] paddr_reg;
-  reg [ 31:0] pwdata_reg;
-  reg [  3:0] pstrb_reg;
-  reg         hit_valid_reg;
-  reg [109:0] hit_fields_reg;
+  reg          psel_reg;
+  reg          penable_reg;
+  reg          pwrite_reg;
+  reg  [ 11:0] paddr_reg;
+  reg  [ 31:0] pwdata_reg;
+  reg  [  3:0] pstrb_reg;
+  reg          hit_valid_reg;
+  reg  [109:0] hit_fields_reg;
 
-  wire        pready;
-  wire        hit_ready;
-  wire        waiting = psel_reg && penable_reg && !pready;
-  wire        setup = psel_reg && !penable_reg;
-  wire        hit_waiting = hit_valid_reg && !hit_ready;
+  wire         pready;
+  wire         hit_ready;
+  wire         waiting = psel_reg && penable_reg && !pready;
+  wire         setup = psel_reg && !penable_reg;
+  wire         hit_waiting = hit_valid_reg && !hit_ready;
 
 `ifdef FORMAL
   always @(*) begin
@@ -160,7 +160,7 @@ module formal_trk_bridge #(
   // register block: answers every request in the next cycle; handoff: takes
   // a hit whenever its enable is high
   reg         reg_resp_reg;
-  reg [ 31:0] rdata_reg;
+  reg  [31:0] rdata_reg;
   reg         slverr_reg;
   reg         take_enable_reg;
   wire        reg_req;
@@ -174,18 +174,18 @@ module formal_trk_bridge #(
 
   // outputs are checked by the bound properties
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 31:0] prdata;
-  wire         pslverr;
-  wire         reg_write;
-  wire [ 11:0] reg_addr;
-  wire [ 31:0] reg_wdata;
-  wire         reg_strb_ok;
-  wire         hit_valid;
-  wire [  7:0] hit_prn;
-  wire [  7:0] hit_seq;
-  wire [ 13:0] hit_code_phase;
-  wire [ 15:0] hit_doppler;
-  wire [ 63:0] hit_start_count;
+  wire [31:0] prdata;
+  wire        pslverr;
+  wire        reg_write;
+  wire [11:0] reg_addr;
+  wire [31:0] reg_wdata;
+  wire        reg_strb_ok;
+  wire        hit_valid;
+  wire [ 7:0] hit_prn;
+  wire [ 7:0] hit_seq;
+  wire [13:0] hit_code_phase;
+  wire [15:0] hit_doppler;
+  wire [63:0] hit_start_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sacq_trk_bridge dut (

@@ -24,16 +24,16 @@ module formal_trk_channel (
     started <= 1'b1;
   end
 
-  wire             req;
-  wire [      1:0] req_kind;
+  wire              req;
+  wire [       1:0] req_kind;
   wire [DUMP_W-1:0] dump;
 
   // The loop engine as the channel sees it: a take or done only for a
   // request of the channel, a done only for a start or stop, one dump in
   // flight from its take to its result, nothing else for the channel while
   // it is in flight, and the result named with the dump's generation.
-  reg             in_flight_reg;
-  reg [GEN_W-1:0] flight_generation_reg;
+  reg               in_flight_reg;
+  reg  [ GEN_W-1:0] flight_generation_reg;
 
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin

@@ -34,15 +34,15 @@ module formal_trk_loop (
   // a start (restart), as a channel restarted after its stop does. A channel
   // dumps only once a start of it has been answered, so that the engine
   // never reads the state of a channel it has not seeded.
-  wire [          CH-1:0] take;
-  wire [          CH-1:0] done;
-  reg  [          CH-1:0] req_reg;
-  reg  [          CH-1:0] taken_reg;
-  reg  [          CH-1:0] seeded_reg;
-  reg  [CH*REQ_KIND_W-1:0] kind_reg;
-  reg  [     CH*GEN_W-1:0] generation_reg;
-  wire [     CH*DUMP_W-1:0] dump;
-  integer channel;
+  wire    [           CH-1:0] take;
+  wire    [           CH-1:0] done;
+  reg     [           CH-1:0] req_reg;
+  reg     [           CH-1:0] taken_reg;
+  reg     [           CH-1:0] seeded_reg;
+  reg     [CH*REQ_KIND_W-1:0] kind_reg;
+  reg     [     CH*GEN_W-1:0] generation_reg;
+  wire    [    CH*DUMP_W-1:0] dump;
+  integer                     channel;
 
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin
@@ -55,8 +55,8 @@ module formal_trk_loop (
         if (!req_reg[channel]) begin
           if (raise[channel] && raise_kind[channel*2+:2] != 2'd3 &&
               (seeded_reg[channel] || raise_kind[channel*2+:2] != REQ_DUMP)) begin
-            req_reg[channel]                  <= 1'b1;
-            kind_reg[channel*2+:2]            <= raise_kind[channel*2+:2];
+            req_reg[channel]                     <= 1'b1;
+            kind_reg[channel*2+:2]               <= raise_kind[channel*2+:2];
             generation_reg[channel*GEN_W+:GEN_W] <= raise_generation[channel*GEN_W+:GEN_W];
           end
         end else if (take[channel] && kind_reg[channel*2+:2] == REQ_DUMP) begin
@@ -98,7 +98,7 @@ module formal_trk_loop (
 
   // outputs are checked by the bound properties
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ CH-1:0] res_valid;
+  wire [CH-1:0] res_valid;
   wire [RES_W-1:0] res_data;
   /* verilator lint_on UNUSEDSIGNAL */
 

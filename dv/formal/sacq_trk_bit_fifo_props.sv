@@ -38,21 +38,23 @@ module sacq_trk_bit_fifo_props (
     if (!fe_rst_n) begin
       watch_lfsr <= 8'h5b;
     end else begin
-      watch_lfsr <= {watch_lfsr[6:0], watch_lfsr[7] ^ watch_lfsr[5] ^ watch_lfsr[4] ^ watch_lfsr[3]};
+      watch_lfsr <= {
+        watch_lfsr[6:0], watch_lfsr[7] ^ watch_lfsr[5] ^ watch_lfsr[4] ^ watch_lfsr[3]
+      };
     end
   end
 `endif
 
   // entries held, by the rule: pop first, then channels in order while space lasts
-  reg  [HELD_W-1:0] held;
-  wire              popped = pop && (held != {HELD_W{1'b0}});
-  wire [HELD_W-1:0] space = DEPTH_HELD - held + {{(HELD_W - 1) {1'b0}}, popped};
+  reg     [         HELD_W-1:0] held;
+  wire                          popped = pop && (held != {HELD_W{1'b0}});
+  wire    [         HELD_W-1:0] space = DEPTH_HELD - held + {{(HELD_W - 1) {1'b0}}, popped};
 
-  reg  [  CHANNELS-1:0] taken;
-  reg  [    HELD_W-1:0] offered_total;
-  reg  [    HELD_W-1:0] taken_total;
-  reg  [HELD_W*CHANNELS-1:0] taken_before;
-  integer channel;
+  reg     [       CHANNELS-1:0] taken;
+  reg     [         HELD_W-1:0] offered_total;
+  reg     [         HELD_W-1:0] taken_total;
+  reg     [HELD_W*CHANNELS-1:0] taken_before;
+  integer                       channel;
 
   always @(*) begin
     offered_total = {HELD_W{1'b0}};
@@ -78,17 +80,17 @@ module sacq_trk_bit_fifo_props (
 
   // one followed entry, with the count of entries ahead of it; the buses are
   // padded to sixteen channels so that every choice indexes a defined bit
-  wire [15:0] taken_padded = {4'd0, taken};
-  wire [15:0] bit_padded = {4'd0, push_bit};
-  wire [16*16-1:0] index_padded = {64'd0, push_index};
+  wire [         15:0] taken_padded = {4'd0, taken};
+  wire [         15:0] bit_padded = {4'd0, push_bit};
+  wire [    16*16-1:0] index_padded = {64'd0, push_index};
   wire [16*HELD_W-1:0] before_padded = {{(4 * HELD_W) {1'b0}}, taken_before};
-  wire chosen = watch && taken_padded[watch_channel_free];
+  wire                 chosen = watch && taken_padded[watch_channel_free];
 
-  reg               tracking;
-  reg  [HELD_W-1:0] ahead;
-  reg  [      31:0] watched;
+  reg                  tracking;
+  reg  [   HELD_W-1:0] ahead;
+  reg  [         31:0] watched;
 
-  wire              watched_head = tracking && (ahead == {HELD_W{1'b0}});
+  wire                 watched_head = tracking && (ahead == {HELD_W{1'b0}});
 
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin
@@ -107,7 +109,11 @@ module sacq_trk_bit_fifo_props (
       end else if (chosen) begin
         tracking <= 1'b1;
         ahead    <= held - {{(HELD_W - 1) {1'b0}}, popped} + before_padded[watch_channel_free*HELD_W+:HELD_W];
-        watched  <= entry_word(watch_channel_free, bit_padded[watch_channel_free], index_padded[watch_channel_free*16+:16]);
+        watched <= entry_word(
+            watch_channel_free,
+            bit_padded[watch_channel_free],
+            index_padded[watch_channel_free*16+:16]
+        );
       end
     end
   end
@@ -156,19 +162,30 @@ module sacq_trk_bit_fifo_props (
 
   s_bit_fifo_next :
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n)
-      watched_head && pop && ahead == {HELD_W{1'b0}} |=> !tracking || $past(chosen));
+      watched_head && pop && ahead == {HELD_W{1'b0}} |=> !tracking || $past(
+      chosen
+  ));
 
   s_bit_fifo_level :
-  assert property (@(posedge fe_clk) disable iff (!fe_rst_n)
-      fe_rst_n |=> level == $past(level) - 6'($past(popped)) + 6'($past(taken_total)));
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n) fe_rst_n |=> level == $past(
+      level
+  ) - 6'($past(
+      popped
+  )) + 6'($past(
+      taken_total
+  )));
 
   s_bit_fifo_full_drop :
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n)
-      full_now && !pop |-> dropped == 4'($countones(push_valid)) ##1 level == 6'd32);
+      full_now && !pop |-> dropped == 4'($countones(
+      push_valid
+  )) ##1 level == 6'd32);
 
   s_bit_fifo_pop_first :
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n)
-      full_now && pop && push_valid != 12'd0 |-> dropped == 4'($countones(push_valid) - 1) ##1 level == 6'd32);
+      full_now && pop && push_valid != 12'd0 |-> dropped == 4'($countones(
+      push_valid
+  ) - 1) ##1 level == 6'd32);
 
   s_bit_fifo_level_event :
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n)

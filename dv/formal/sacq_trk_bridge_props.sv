@@ -60,7 +60,7 @@ module sacq_trk_bridge_props #(
   /* verilator lint_off PROCASSINIT */
   reg [1:0] bus_quiet_run = 2'd0;
   reg [1:0] fe_quiet_run = 2'd0;
-  reg       armed = 1'b0;
+  reg armed = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
@@ -85,12 +85,12 @@ module sacq_trk_bridge_props #(
   end
 
   // bus half: the open access and the offered hit, each with a one-bit name
-  reg apb_open;
-  reg apb_id;
-  reg apb_followed;
-  reg hit_open;
-  reg hit_id;
-  reg hit_followed;
+  reg  apb_open;
+  reg  apb_id;
+  reg  apb_followed;
+  reg  hit_open;
+  reg  hit_id;
+  reg  hit_followed;
 
   wire apb_first = access && !apb_open;
   wire hit_first = s_hit_valid && !hit_open;

@@ -21,18 +21,18 @@ module sacq_trk_loop_props (
   // per channel: a dump in flight from its take to its result, with its
   // generation, a start or stop taken and not yet done, and the takes of
   // other channels while its own request waits
-  reg  [      CH-1:0] flight;
-  reg  [CH*GEN_W-1:0] flight_generation;
-  reg  [      CH-1:0] answering;
-  reg  [       4*CH-1:0] passed;
-  reg  [         8:0] service;
-  reg  [         3:0] idle_wait;
+  reg     [      CH-1:0] flight;
+  reg     [CH*GEN_W-1:0] flight_generation;
+  reg     [      CH-1:0] answering;
+  reg     [    4*CH-1:0] passed;
+  reg     [         8:0] service;
+  reg     [         3:0] idle_wait;
 
-  wire [CH-1:0] kind_dump;
-  wire [CH-1:0] waiting = ch_req & ~answering;
-  wire          engine_free = flight == {CH{1'b0}} && answering == {CH{1'b0}};
-  wire          any_take = take != {CH{1'b0}};
-  integer       channel;
+  wire    [      CH-1:0] kind_dump;
+  wire    [      CH-1:0] waiting = ch_req & ~answering;
+  wire                   engine_free = flight == {CH{1'b0}} && answering == {CH{1'b0}};
+  wire                   any_take = take != {CH{1'b0}};
+  integer                channel;
 
   genvar slot;
   generate
