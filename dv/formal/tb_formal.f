@@ -36,6 +36,7 @@ rtl/trk/sacq_trk_cordic.v
 rtl/trk/sacq_trk_scale.v
 rtl/trk/sacq_trk_log.v
 rtl/trk/sacq_trk_log_table.v
+rtl/trk/sacq_trk_cn0_table.v
 rtl/common/sacq_fifo_checker.sv
 rtl/common/sacq_ram_checker.sv
 rtl/seq/sacq_seq_checker.sv
