@@ -17,7 +17,7 @@ blackbox fakeram7_128x64
 hierarchy -top formal_trk_loop
 cutpoint -blackbox
 prep -top formal_trk_loop
-cutpoint w:dut.estimate w:dut.cordic_done w:dut.cross_wait
+cutpoint w:dut.estimate w:dut.close w:dut.cordic_done w:dut.cross_wait
 techmap t:$shiftx
 setundef -anyseq
 check -assert
