@@ -70,7 +70,7 @@ make lint elab test coverage formal mutants
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
 | `make coverage` | Line, branch and cover point coverage of the RTL over the simulator tests |
-| `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, and the same properties in both simulators |
+| `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, the tracking block's bit FIFO, crossings, handoff reservations, generation rule and loop engine arbiter, and the same properties in both simulators |
 | `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
 | `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
 | `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job from an unknown state, and the pass criteria read from the reports (outside CI) |
@@ -93,7 +93,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
 | Line and branch coverage of the RTL (both blocks) over the simulator tests | at least 90% each | 99.4% of lines (4,104 of 4,127), 99.0% of branches (2,161 of 2,182), all 22 cover points hit, no exclusions. The acquisition builds alone: 99.5% (2,822 of 2,835) and 99.4% (1,477 of 1,486), the tracking baseband alone: 99.3% (1,328 of 1,338) and 98.3% (706 of 718) | `make coverage` |
-| Proofs of the FIFOs, the two arbiters and the job order | every task proved | 16 tasks pass: 10 property tasks (unbounded for the FIFOs, the arbiters' control and the carrier oscillator's miter, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 6 cover tasks that reach the checked cases | `make formal` |
+| Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +34.8 ps / -1.0 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +15 ps / +27 ps | `make synth` |
