@@ -33,5 +33,5 @@ name marks that test as an expected failure of ``make test``.
 - The tracking baseband is synthesized (``make synth``, worst setup slack before repair +193.2 ps on ``clk`` and +857.6 ps on ``fe_clk``, 80,771 cells, met by 33 ps in the layout estimate) but not laid out, because ``make pnr`` and ``syn/config.mk`` take the two acquisition builds only. Its engine's worst case is measured: twelve dumps in one cycle are served within 1,563 cycles against 3,072 (``trk_loop_unit``).
 - The tracking baseband's power targets (no enabled clock on an idle channel, the engine's enable within 105% of its busy cycles, the state RAM asleep with no channel running) are not measured by any test.
 - The tracking testbench has no cover points of its own, so the 22 cover points of ``make coverage`` are the acquisition engine's.
-- ``make formal`` proves the tracking block's bit FIFO, crossings, handoff reservations, generation rule and engine arbiter with the cuts and assumptions listed in ``dv/formal/README.rst``. The crossings' latency, accesses and hits that start before the crossing is quiet after a reset, and the engine's time from a take to its answer (whose proof did not finish within 15 minutes) are checked in simulation only. The crossing proofs assume that each reset is held for two rising edges of both clocks, as the interface specification requires. Without that assumption the hit crossing's proof found a hit taken twice by the handoff and a second ``s_hit_ready`` after the source had withdrawn the hit, so a shorter reset pulse is outside the design's rules.
+- ``make formal`` proves the tracking block's bit FIFO, crossings, handoff reservations, generation rule and engine arbiter with the cuts and assumptions listed in ``dv/formal/README.rst``. The crossings' latency, accesses and hits that start before the crossing is quiet after a reset, and the engine's time from a take to its answer (whose proof did not finish within 15 minutes) are checked in simulation only. The crossing proofs assume that each reset is held for two rising edges of both clocks, as the interface specification requires. Without that assumption the hit crossing's proof found a hit taken twice by the handoff and a second ``s_hit_ready`` after the source had withdrawn the hit, so a shorter reset pulse is outside the design's rules. A front-end reset while ``clk`` is stopped, which the specification allows with no access or hit in flight, is not in the proofs.
 - A tracking measurement after more than 2^32 ms of tracking, and a hit with the Doppler -32,768 (whose carrier step wraps), are specified but not tested.

@@ -161,7 +161,7 @@ Clocks and resets
 
 A front-end reset (``fe_rst_n`` low) stops every channel and clears the sample counter, every register (they return to their reset values), the bit FIFO, the measurement latches and the interrupt. While the bus side's synchronized copy of the front-end reset is asserted, every APB access completes in the first cycle of its access phase with ``PSLVERR`` high and read data 0, an access that was waiting for the front end completes in the same way, and ``s_hit_ready`` stays low. The bus side sees a front-end reset within three ``clk`` cycles of ``fe_rst_n`` falling, while ``clk`` runs. An access whose request reached the front end before its reset may or may not have acted. After ``fe_rst_n`` rises, accesses wait for the front end again as soon as the bus side's copy of its reset is released.
 
-Each reset pin must stay low until both clocks have risen at least twice, so that every synchronizer sees it. A bus reset (``rst_n`` low) clears the bus side only. The channels keep tracking and every register keeps its value. While the bus side is in reset ``s_apb_pready`` and ``s_hit_ready`` stay low. An APB write or hit that was in flight when ``rst_n`` fell may or may not have acted on the front end. A master or hit source that offers it again after the reset makes it act again, so the integration resets the APB master and the acquisition engine's result port with ``rst_n``. An APB access that starts in the first cycle after the bus side's reset is released is served normally.
+Each reset pin must stay low until both clocks have risen at least twice, so that every synchronizer sees it. The bus clock may instead stay stopped through a front-end reset while no access or hit is in flight. A bus reset (``rst_n`` low) clears the bus side only. The channels keep tracking and every register keeps its value. While the bus side is in reset ``s_apb_pready`` and ``s_hit_ready`` stay low. An APB write or hit that was in flight when ``rst_n`` fell may or may not have acted on the front end. A master or hit source that offers it again after the reset makes it act again, so the integration resets the APB master and the acquisition engine's result port with ``rst_n``. An APB access that starts in the first cycle after the bus side's reset is released is served normally.
 
 The interrupt is a register in the ``fe_clk`` domain, so it never glitches and still rises while ``clk`` is stopped. The system's interrupt controller synchronizes it.
 
