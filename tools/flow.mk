@@ -132,7 +132,7 @@ pnr-synth-%: pnr-flow-check
 		$(foreach allowed,$(GATESYN_PNR_ALLOWED),--allow '$(allowed)') \
 		--exists $(call pnr_results,$*)/1_2_yosys.v --exists $(call pnr_results,$*)/1_synth.sdc \
 		--exists $(call pnr_reports,$*)/synth_stat.txt --exists $(call pnr_work,$*)/eq/in/stages/hints.lec
-	@cp $(SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@cp $(call sdc_of,$*) $(call pnr_results,$*)/1_2_yosys.sdc
 	@echo "pnr: reference of $* for the equivalence check"
 	@status=0; $(call pnr_flow,$*) YOSYS_EXE=$$(command -v $(GATESYN)) \
 		RUN_YOSYS_ARGS="--run-record $(call pnr_reports,$*)/reference.run.json --orfs -ref $(call pnr_work,$*)/eq/in/ref.v" \
@@ -182,61 +182,121 @@ pnr-eq-%: FORCE
 	tail -n 5 final.out; \
 	[[ $$status == 0 ]] || { echo "pnr eqcheck $*: FAIL (only exit status 0 is a proof)" >&2; exit 1; }
 
-# The synthesized netlist of the small build runs two tests of the top-level
-# testbench from unknown register values: smoke, and one_row, whose first job
-# goes through every unit to a record and a hit that the model checks. The
-# monitors bound into RTL modules that the flat netlist lacks are left out,
-# and tb_measure and tb_power keep their packages but lose their binds. The
-# bank probe stays, because the netlist keeps the macros' models.
-GATES_BUILD := sacq_small
+# netlist runs
+# The synthesized netlist of each build of GATES_BUILDS runs tests of its
+# top-level testbench in the four-state simulator from unknown register values,
+# without cell delays. A run passes on exit status 0, its summary line and the
+# closing line of the check that the control outputs were known after reset.
+GATES_BUILDS := sacq_small sacq_trk
 GATES_DIR := $(PNR_DIR)/gates
-GATES_LIST := $(GATES_DIR)/tb_small_gates.f
-GATES_NETLIST = $(call pnr_results,$(GATES_BUILD))/1_2_yosys.v
+gates_netlist = $(call pnr_results,$(1))/1_2_yosys.v
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_POPPY_OPTIONS = -nospecify --timescale 1ps/1ps --threads $(PNR_CORES)
 
-# each run: seed, plusargs and the summary line it must print
-GATES_RUNS := smoke one_row
+# The small build runs smoke, and one_row, whose first job goes through every
+# unit to a record and a hit that the model checks. The monitors bound into
+# RTL modules that the flat netlist lacks are left out, and tb_measure and
+# tb_power keep their packages but lose their binds. The bank probe stays,
+# because the netlist keeps the macros' models.
+GATES_SMALL_NETLIST = $(call gates_netlist,sacq_small)
+GATES_SMALL_LIST := $(GATES_DIR)/tb_small_gates.f
+GATES_SMALL_KNOWN := ^tb_gate_check: control outputs known on all [1-9][0-9]* clk edges after reset
+
+# The tracking block's testbench feeds its model from monitors inside the
+# units, which the flat netlist lacks. dv/tb/trk/tb_trk_gates.sv stands in for
+# sacq_trk: it drives the outputs from a copy of the netlist renamed
+# sacq_trk_netlist, runs the RTL top renamed sacq_trk_rtl beside it from the
+# same pins, with the monitors bound there, and checks the netlist's control
+# outputs and compares them with the RTL's. The testbench checks the netlist's
+# outputs against the model.
+GATES_TRK_NETLIST = $(call gates_netlist,sacq_trk)
+GATES_TRK_DIR := $(GATES_DIR)/sacq_trk
+GATES_TRK_LIST := $(GATES_TRK_DIR)/tb_trk_gates.f
+GATES_TRK_KNOWN := ^tb_trk_gates: control outputs known in all [1-9][0-9]* clk and [1-9][0-9]* fe_clk cycles after reset, [1-9][0-9]* outputs equal to the RTL
+
+# each run: build, testbench, seed, plusargs and the summary lines it must print
+gates_runs_sacq_small := smoke one_row
+gates_runs_sacq_trk := trk_tr02_tick
+GATES_RUNS := $(gates_runs_sacq_small) $(gates_runs_sacq_trk)
+
+gates_build_smoke := sacq_small
 gates_seed_smoke := 1
 gates_args_smoke := +test=smoke
-gates_pass_smoke := ^tb: smoke PASSED on $(GATES_BUILD):
+gates_pass_smoke := ^tb: smoke PASSED on sacq_small:
+
+gates_build_one_row := sacq_small
 gates_seed_one_row := 155
 gates_args_one_row := +test=case +case=dv/tests/cases/one_row.case
-gates_pass_one_row := ^tb: case PASSED on $(GATES_BUILD): .*, [1-9][0-9]* records, [1-9][0-9]* hits,
+gates_pass_one_row := ^tb: case PASSED on sacq_small: .*, [1-9][0-9]* records, [1-9][0-9]* hits,
 
-pnr-gates: FORCE
-	@[[ -f $(GATES_NETLIST) ]] || { echo "pnr: no netlist of $(GATES_BUILD), run make pnr-synth-$(GATES_BUILD) first" >&2; exit 1; }
+gates_build_trk_tr02_tick := sacq_trk
+gates_seed_trk_tr02_tick := 306
+gates_args_trk_tr02_tick := +test=tr02_tick +seed=306
+gates_pass_trk_tr02_tick := ^tb_trk: tr02_tick PASSED: [1-9][0-9]* checks, 0 errors, [1-9][0-9]* register accesses
+gates_more_trk_tr02_tick := ^tb_trk: dumps [1-9][0-9]*, results [1-9][0-9]*,
+
+gates_sim_sacq_small = TB=tb_small TOP=tb TB_LIST=$(GATES_SMALL_LIST) EXPECT="PASSED on sacq_small:"
+gates_sim_sacq_trk = TB=tb_trk TOP=tb_trk TB_LIST=$(GATES_TRK_LIST) EXPECT="tb_trk: $(patsubst +test=%,%,$(firstword $(gates_args_$(1)))) PASSED"
+gates_known_sacq_small := $(GATES_SMALL_KNOWN)
+gates_known_sacq_trk := $(GATES_TRK_KNOWN)
+
+pnr-gates: $(addprefix pnr-gates-,$(filter $(GATES_BUILDS),$(PNR_BUILDS)))
+
+pnr-gates-sacq_small: FORCE
+	@[[ -f $(GATES_SMALL_NETLIST) ]] || { echo "pnr: no netlist of sacq_small, run make pnr-synth-sacq_small first" >&2; exit 1; }
 	@mkdir -p $(GATES_DIR)
 	@sed '/^bind /,/^);/d' dv/tb/tb_measure.sv > $(GATES_DIR)/tb_measure.sv
 	@sed '/^bind /,/^);/d' dv/tb/tb_power.sv > $(GATES_DIR)/tb_power.sv
-	@{ sed -e 's:^-f rtl/sacq_small\.f$$:$(GATES_NETLIST):' \
+	@{ sed -e 's:^-f rtl/sacq_small\.f$$:$(GATES_SMALL_NETLIST):' \
 		-e '/^-f rtl\/checkers\.f$$/d' -e '/^dv\/tb\/tb_cover\.sv$$/d' \
 		-e '/^dv\/tb\/tb_\(fft\|detector\|fine\)_monitor\.sv$$/d' \
 		-e 's:^dv/tb/tb_power\.sv$$:$(GATES_DIR)/tb_power.sv:' \
 		-e 's:^dv/tb/tb_measure\.sv$$:$(GATES_DIR)/tb_measure.sv\ndv/tb/tb_gate_check.sv:' dv/tb/tb_small.f; \
-		printf '%s\n' $(ASAP7_CELL_MODELS); } > $(GATES_LIST)
-	@grep -qxF '$(GATES_NETLIST)' $(GATES_LIST) && grep -qxF dv/tb/tb_gate_check.sv $(GATES_LIST) && \
-		grep -qxF dv/tb/tb_bank_probe.sv $(GATES_LIST) && \
-		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$\|^dv/tb/tb_power\.sv$$\|_monitor\.sv$$\|^dv/tb/tb_cover\.sv$$' $(GATES_LIST) || \
-		{ echo "pnr: dv/tb/tb_small.f changed shape, $(GATES_LIST) is not a netlist testbench" >&2; exit 1; }
-	@failed=""; for run in $(GATES_RUNS); do \
+		printf '%s\n' $(ASAP7_CELL_MODELS); } > $(GATES_SMALL_LIST)
+	@grep -qxF '$(GATES_SMALL_NETLIST)' $(GATES_SMALL_LIST) && grep -qxF dv/tb/tb_gate_check.sv $(GATES_SMALL_LIST) && \
+		grep -qxF dv/tb/tb_bank_probe.sv $(GATES_SMALL_LIST) && \
+		! grep -q '^-f rtl/sacq\|^-f rtl/checkers\|^dv/tb/tb_measure\.sv$$\|^dv/tb/tb_power\.sv$$\|_monitor\.sv$$\|^dv/tb/tb_cover\.sv$$' $(GATES_SMALL_LIST) || \
+		{ echo "pnr: dv/tb/tb_small.f changed shape, $(GATES_SMALL_LIST) is not a netlist testbench" >&2; exit 1; }
+	@$(MAKE) pnr-gates-runs GATES_BUILD=sacq_small
+
+pnr-gates-sacq_trk: FORCE
+	@[[ -f $(GATES_TRK_NETLIST) ]] || { echo "pnr: no netlist of sacq_trk, run make pnr-synth-sacq_trk first" >&2; exit 1; }
+	@mkdir -p $(GATES_TRK_DIR)
+	@sed 's/^module sacq_trk(/module sacq_trk_netlist(/' $(GATES_TRK_NETLIST) > $(GATES_TRK_DIR)/sacq_trk_netlist.v
+	@sed 's/^module sacq_trk (/module sacq_trk_rtl (/' rtl/trk/sacq_trk.v > $(GATES_TRK_DIR)/sacq_trk_rtl.v
+	@sed 's/^bind sacq_trk /bind sacq_trk_rtl /' dv/tb/trk/tb_trk_monitors.sv > $(GATES_TRK_DIR)/tb_trk_monitors.sv
+	@sed 's:^rtl/trk/sacq_trk\.v$$:$(GATES_TRK_DIR)/sacq_trk_rtl.v:' rtl/sacq_trk.f > $(GATES_TRK_DIR)/sacq_trk_rtl.f
+	@{ sed -e 's:^-f rtl/sacq_trk\.f$$:$(GATES_TRK_DIR)/sacq_trk_netlist.v\n-f $(GATES_TRK_DIR)/sacq_trk_rtl.f:' \
+		-e '/^-f rtl\/trk_checkers\.f$$/d' \
+		-e 's:^dv/tb/trk/tb_trk_monitors\.sv$$:$(GATES_TRK_DIR)/tb_trk_monitors.sv\ndv/tb/trk/tb_trk_gates.sv:' dv/tb/tb_trk.f; \
+		printf '%s\n' $(ASAP7_CELL_MODELS); } > $(GATES_TRK_LIST)
+	@grep -q '^module sacq_trk_netlist(' $(GATES_TRK_DIR)/sacq_trk_netlist.v && ! grep -q '^module sacq_trk(' $(GATES_TRK_DIR)/sacq_trk_netlist.v && \
+		grep -q '^module sacq_trk_rtl (' $(GATES_TRK_DIR)/sacq_trk_rtl.v && \
+		grep -q '^bind sacq_trk_rtl ' $(GATES_TRK_DIR)/tb_trk_monitors.sv && ! grep -q '^bind sacq_trk ' $(GATES_TRK_DIR)/tb_trk_monitors.sv && \
+		grep -qxF '$(GATES_TRK_DIR)/sacq_trk_rtl.v' $(GATES_TRK_DIR)/sacq_trk_rtl.f && ! grep -q '^rtl/trk/sacq_trk\.v' $(GATES_TRK_DIR)/sacq_trk_rtl.f && \
+		grep -qxF dv/tb/trk/tb_trk_gates.sv $(GATES_TRK_LIST) && grep -qxF '$(GATES_TRK_DIR)/tb_trk_monitors.sv' $(GATES_TRK_LIST) && \
+		! grep -q '^-f rtl/sacq_trk\.f\|^-f rtl/trk_checkers\|^dv/tb/trk/tb_trk_monitors\.sv' $(GATES_TRK_LIST) || \
+		{ echo "pnr: dv/tb/tb_trk.f, rtl/sacq_trk.f or the tracking monitors changed shape, $(GATES_TRK_LIST) is not a netlist testbench" >&2; exit 1; }
+	@$(MAKE) pnr-gates-runs GATES_BUILD=sacq_trk
+
+# the runs of one build, each in its own folder
+pnr-gates-runs: FORCE
+	@failed=""; for run in $(gates_runs_$(GATES_BUILD)); do \
 		$(MAKE) pnr-gates-run GATES_RUN=$$run || failed="$$failed $$run"; done; \
 	[[ -z "$$failed" ]] || { echo "pnr gates: failed:$$failed" >&2; exit 1; }
 
-# one run of GATES_RUNS, in its own folder
+# one run of GATES_RUNS, after the file list of its build has been made
 pnr-gates-run: FORCE
 	@[[ " $(GATES_RUNS) " == *" $(GATES_RUN) "* ]] || { echo "pnr gates: GATES_RUN must be one of: $(GATES_RUNS)" >&2; exit 1; }
-	@start=$$SECONDS; status=0; $(MAKE) sim SIM=fourstate TB=tb_small TOP=tb TB_LIST=$(GATES_LIST) \
+	@start=$$SECONDS; status=0; $(MAKE) sim SIM=fourstate $(call gates_sim_$(gates_build_$(GATES_RUN)),$(GATES_RUN)) \
 		SIM_OUT=$(GATES_DIR)/$(GATES_RUN) SEED=$(gates_seed_$(GATES_RUN)) POPPY_OPTIONS="$(GATES_POPPY_OPTIONS)" \
-		PLUSARGS="$(gates_args_$(GATES_RUN))" EXPECT="PASSED on $(GATES_BUILD):" || status=$$?; \
+		PLUSARGS="$(gates_args_$(GATES_RUN))" || status=$$?; \
 	echo "pnr gates $(GATES_RUN): $$((SECONDS - start)) s, exit status $$status"; \
 	[[ $$status == 0 ]]
-	@grep -qE '$(gates_pass_$(GATES_RUN))' $(GATES_DIR)/$(GATES_RUN)/sim.log || \
-		{ echo "pnr gates $(GATES_RUN): no summary line that matches '$(gates_pass_$(GATES_RUN))'" >&2; exit 1; }
-	@grep -q '^tb_gate_check: control outputs known on all [1-9][0-9]* clk edges after reset' \
-		$(GATES_DIR)/$(GATES_RUN)/sim.log || \
-		{ echo "pnr gates $(GATES_RUN): no report that the control outputs were known after reset" >&2; exit 1; }
+	@for pattern in '$(gates_pass_$(GATES_RUN))' '$(gates_more_$(GATES_RUN))' '$(gates_known_$(gates_build_$(GATES_RUN)))'; do \
+		[[ -z "$$pattern" ]] || grep -qE "$$pattern" $(GATES_DIR)/$(GATES_RUN)/sim.log || \
+		{ echo "pnr gates $(GATES_RUN): no line that matches '$$pattern'" >&2; exit 1; }; done
 
 # tools
 flow-tools-check:
@@ -247,4 +307,4 @@ flow-tools-check:
 	@$(LAYPNR) -version
 	@$(EQCHECK) --version
 
-.PHONY: elab-one synth-one flow-tools-check sim-build-fourstate sim-fourstate pnr-flow-check pnr-gates
+.PHONY: elab-one synth-one flow-tools-check sim-build-fourstate sim-fourstate pnr-flow-check pnr-gates pnr-gates-runs pnr-gates-run
