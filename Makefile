@@ -38,7 +38,7 @@ help:
 	@echo "make elab        synthesis reads each build: no latch, loop, undriven or multiply driven net"
 	@echo "make test        the tests of dv/tests.list (TESTS='name ...' for some)"
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
-	@echo "make pnr         each build placed and routed at both corners and proved against its RTL, in $(BUILD_DIR)/pnr"
+	@echo "make pnr         each build and the tracking block placed and routed at both corners and proved against the RTL, in $(BUILD_DIR)/pnr"
 	@echo "make detection   200-trial detection and false-alarm runs on the reference model, and the detection bound"
 	@echo "make tracking    tracking targets on the tracking model (about 20 minutes)"
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
@@ -144,9 +144,10 @@ run_sim = $(if $(EXPECT),$(1) 2>&1 | tee $(SIM_OUT)/sim.log; grep -qF -- '$(EXPE
 # flows
 include tools/flow.mk
 
-# layout of each build, its equivalence with the RTL, and the netlist of the
-# small build in the simulator; every step runs, and any failure fails the target
-PNR_BUILDS ?= $(BUILDS)
+# layout of each build, its equivalence with the RTL, and the netlists of the
+# small build and the tracking block in the simulator; every step runs, and any
+# failure fails the target
+PNR_BUILDS ?= $(BUILDS) $(TRK_BUILDS)
 
 pnr:
 	@failed=""; \
@@ -154,7 +155,9 @@ pnr:
 		$(MAKE) pnr-synth-$$build pnr-layout-$$build || { failed="$$failed layout-$$build"; continue; }; \
 		$(MAKE) pnr-eq-$$build || failed="$$failed equivalence-$$build"; \
 	done; \
-	$(MAKE) pnr-gates || failed="$$failed gates"; \
+	for build in $(filter $(GATES_BUILDS),$(PNR_BUILDS)); do \
+		$(MAKE) pnr-gates-$$build || failed="$$failed gates-$$build"; \
+	done; \
 	$(PYTHON) syn/check_layout.py $(foreach build,$(PNR_BUILDS),$(call pnr_reports,$(build))) || failed="$$failed criteria"; \
 	[[ -z "$$failed" ]] || { echo "pnr: failed:$$failed" >&2; exit 1; }
 
