@@ -213,11 +213,11 @@ GATES_SMALL_KNOWN := ^tb_gate_check: control outputs known on all [1-9][0-9]* cl
 GATES_TRK_NETLIST = $(call gates_netlist,sacq_trk)
 GATES_TRK_DIR := $(GATES_DIR)/sacq_trk
 GATES_TRK_LIST := $(GATES_TRK_DIR)/tb_trk_gates.f
-GATES_TRK_KNOWN := ^tb_trk_gates: control outputs known in all [1-9][0-9]* clk and [1-9][0-9]* fe_clk cycles after reset, [1-9][0-9]* outputs equal to the RTL
+GATES_TRK_KNOWN := ^tb_trk_gates: control outputs known in all [1-9][0-9]* clk and [1-9][0-9]* fe_clk cycles after reset, [1-9][0-9]* outputs compared with the RTL, 0 different$$
 
 # each run: build, testbench, seed, plusargs and the summary lines it must print
 gates_runs_sacq_small := smoke one_row
-gates_runs_sacq_trk := trk_tr02_tick
+gates_runs_sacq_trk := trk_tr02_tick trk_hit_drops
 GATES_RUNS := $(gates_runs_sacq_small) $(gates_runs_sacq_trk)
 
 gates_build_smoke := sacq_small
@@ -235,6 +235,11 @@ gates_seed_trk_tr02_tick := 306
 gates_args_trk_tr02_tick := +test=tr02_tick +seed=306
 gates_pass_trk_tr02_tick := ^tb_trk: tr02_tick PASSED: [1-9][0-9]* checks, 0 errors, [1-9][0-9]* register accesses
 gates_more_trk_tr02_tick := ^tb_trk: dumps [1-9][0-9]*, results [1-9][0-9]*,
+
+gates_build_trk_hit_drops := sacq_trk
+gates_seed_trk_hit_drops := 304
+gates_args_trk_hit_drops := +test=hit_drops +seed=304
+gates_pass_trk_hit_drops := ^tb_trk: hit_drops PASSED: [1-9][0-9]* checks, 0 errors, [1-9][0-9]* register accesses, [1-9][0-9]* hits,
 
 gates_sim_sacq_small = TB=tb_small TOP=tb TB_LIST=$(GATES_SMALL_LIST) EXPECT="PASSED on sacq_small:"
 gates_sim_sacq_trk = TB=tb_trk TOP=tb_trk TB_LIST=$(GATES_TRK_LIST) EXPECT="tb_trk: $(patsubst +test=%,%,$(firstword $(gates_args_$(1)))) PASSED"
