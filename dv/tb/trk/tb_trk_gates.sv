@@ -102,6 +102,7 @@ module sacq_trk (
   longint bus_cycles = 0;
   longint fe_cycles = 0;
   longint compared = 0;
+  longint different = 0;
 
   // bus side, in the middle of each clk cycle after the bus reset is released
   always @(negedge clk) begin
@@ -111,15 +112,19 @@ module sacq_trk (
         fail($sformatf("tb_trk_gates: pready pslverr hit_ready %b unknown after reset", bus_controls));
       if (!$isunknown(reference_bus_controls)) begin
         compared++;
-        if (bus_controls !== reference_bus_controls)
+        if (bus_controls !== reference_bus_controls) begin
+          different++;
           fail($sformatf("tb_trk_gates: pready pslverr hit_ready %b in the netlist, %b in the RTL", bus_controls,
                          reference_bus_controls));
+        end
       end
       if (reference_pready === 1'b1 && !$isunknown(reference_prdata)) begin
         compared++;
-        if (s_apb_prdata !== reference_prdata)
+        if (s_apb_prdata !== reference_prdata) begin
+          different++;
           fail($sformatf("tb_trk_gates: PRDATA 0x%08h in the netlist, 0x%08h in the RTL", s_apb_prdata,
                          reference_prdata));
+        end
       end
     end
   end
@@ -131,7 +136,10 @@ module sacq_trk (
       if ($isunknown(irq)) fail("tb_trk_gates: irq unknown after reset");
       if (!$isunknown(reference_irq)) begin
         compared++;
-        if (irq !== reference_irq) fail($sformatf("tb_trk_gates: irq %b in the netlist, %b in the RTL", irq, reference_irq));
+        if (irq !== reference_irq) begin
+          different++;
+          fail($sformatf("tb_trk_gates: irq %b in the netlist, %b in the RTL", irq, reference_irq));
+        end
       end
     end
   end
@@ -140,8 +148,8 @@ module sacq_trk (
     if (bus_cycles == 0 || fe_cycles == 0) begin
       fail("tb_trk_gates: a reset was never released");
     end else begin
-      $display("tb_trk_gates: control outputs known in all %0d clk and %0d fe_clk cycles after reset, %0d outputs equal to the RTL",
-               bus_cycles, fe_cycles, compared);
+      $display("tb_trk_gates: control outputs known in all %0d clk and %0d fe_clk cycles after reset, %0d outputs compared with the RTL, %0d different",
+               bus_cycles, fe_cycles, compared, different);
     end
   end
 
