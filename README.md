@@ -72,8 +72,8 @@ make lint elab test coverage formal mutants
 | `make coverage` | Line, branch and cover point coverage of the RTL over the simulator tests |
 | `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, and the same properties in both simulators |
 | `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
-| `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
-| `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job from an unknown state, and the pass criteria read from the reports (outside CI) |
+| `make synth` | Both builds and the tracking baseband synthesized for ASAP7, worst slack per clock in `build/synth/` |
+| `make pnr` | Both builds and the tracking baseband synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job and the tracking baseband's through its `tr02_tick` and `hit_drops` tests from an unknown state, and the pass criteria read from the reports (outside CI). `PNR_BUILDS` names a part of them |
 
 ## Measured results
 
@@ -109,6 +109,12 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +193.2 ps / +857.6 ps (80,771 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 85,653 cells, 12,344 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +347.4 / +452.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +55.6 / +12.8 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 89,749 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
+| `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (14 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,563 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 92.5% (185 of 200), median 219 ms | `make tracking` |
 | Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 13 of 24 locked after the hit, none kept 10 s | `make tracking` |
@@ -122,7 +128,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The tracking baseband is laid out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about five minutes on three cores. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
 
 ## Repository
 
