@@ -27,7 +27,7 @@ name marks that test as an expected failure of ``make test``.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
 - ``test:trk_pullin_short``, ``test:trk_bits_short``, ``test:trk_loss_short``, ``test:trk_code35_short``: these short runs of ``make tracking`` on fixed target seeds assert the tracking baseband's targets and miss them with the reset loop settings. ``make tracking`` on the reference model gives: pull-in within 500 ms at 35 dB-Hz in 185 of 200 trials (92.5%, target 95%); at 30 dB-Hz only 13 of 24 channels lock after a hit and none keeps lock for 10 s; no loss in 10 s at 35 dB-Hz in 17 of 24 trials; bit sync at the right millisecond within 2 s in 157 of 200 trials (78.5%, target 99%, no wrong millisecond, 43 without sync); C/N0 within 1 dB in the 1 s mean for every tracking channel from 33 to 43 dB-Hz, but 47 of 192 channels from 30 to 45 dB-Hz are either not tracking or outside 1 dB (worst 3.2 dB at 30 to 32 dB-Hz, 1.73 dB at 44 dB-Hz); loss reported within 200 ms in 18 of 24 trials at 35 dB-Hz, because 6 were lost before the switch-off. Met: lock kept 10 s at 40 dB-Hz with 50 Hz/s (24 of 24), RMS code error 0.0130 chip at 35 dB-Hz, no bit error in 14,884 bits, loss within 200 ms at 45 dB-Hz (slowest 160 ms). The reset values were chosen on development seeds 70,000 to 76,999. One pull-in FLL gain cannot both pull in 250 Hz within 500 ms and keep false locks away at 30 dB-Hz, the lock filters start from zero so that the first dumps after a start can declare a false lock, and the C/N0 estimator's bias grows by about 1.4 dB from 31 to 45 dB-Hz, so one ``CN0_OFFSET`` cannot hold every level within 1 dB. These were seen on the development seeds and not yet changed in the specification.
-- The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 16 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop engine's carrier result tied to 0 in a copy of the netlist, ``tr02_tick`` failed on 64 register reads. The routed netlist is not simulated.
+- The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 16 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on 64 register reads, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
 - The tracking baseband's power targets (no enabled clock on an idle channel, the engine's enable within 105% of its busy cycles, the state RAM asleep with no channel running) are not measured by any test.
 - The tracking testbench has no cover points of its own, so the 22 cover points of ``make coverage`` are the acquisition engine's.
 - The tracking baseband has no formal proofs and no drawn mutants. Its crossings, FIFO and arbiter are checked by bound assertions in simulation only.

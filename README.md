@@ -108,11 +108,11 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +193.2 ps / +857.6 ps (80,771 cells) | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros | none set | 85,653 cells, 12,344 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst setup slack after layout, WC / BC corner | 0 or more | +347.4 / +452.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst hold slack after layout, WC / BC corner | 0 or more | +55.6 / +12.8 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Routed nets and router DRC violations | all routed, none | 89,749 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +194.1 ps / +807.4 ps (81,269 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 86,392 cells, 12,366 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +358.9 / +458.0 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +58.7 / +19.6 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 90,487 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
 | Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (14 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,563 cycles | `make test TESTS=trk_loop_unit` |
@@ -128,7 +128,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The tracking baseband is laid out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about five minutes on three cores. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The tracking baseband, with 81,269 cells after synthesis and 86,392 after layout, is also past 40,000 cells and is laid out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about four minutes on three cores. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
 
 ## Repository
 
