@@ -128,7 +128,9 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The tracking baseband, with 81,269 cells after synthesis and 86,392 after layout, is also past 40,000 cells and is laid out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about four minutes on three cores. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used. The layout figures were measured before the record grew to five words, and `make pnr` has not been run since.
+
+The tracking baseband, with 81,269 cells after synthesis and 86,392 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about four minutes on three cores.
 
 ## Repository
 
