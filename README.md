@@ -108,13 +108,13 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +194.1 ps / +807.4 ps (81,269 cells) | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros | none set | 86,392 cells, 12,366 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst setup slack after layout, WC / BC corner | 0 or more | +358.9 / +458.0 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst hold slack after layout, WC / BC corner | 0 or more | +58.7 / +19.6 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Routed nets and router DRC violations | all routed, none | 90,487 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +247.4 ps / +649.2 ps (82,718 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 87,194 cells, 12,441 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +329.1 / +439.3 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +58.6 / +10.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 91,284 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
 | Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
-| `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (14 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
+| `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
 | Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
@@ -131,7 +131,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on three cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
-The tracking baseband, with 81,269 cells after synthesis and 86,392 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about four minutes on three cores.
+The tracking baseband, with 82,718 cells after synthesis and 87,194 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes four to seven minutes on three cores.
 
 ## Repository
 
