@@ -94,7 +94,7 @@ Each figure names the make target that measured it. The targets are the customer
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
 | Line and branch coverage of the RTL (both blocks) over the simulator tests | at least 90% each | 99.4% of lines (4,104 of 4,127), 99.0% of branches (2,161 of 2,182), all 22 cover points hit, no exclusions. The acquisition builds alone: 99.5% (2,822 of 2,835) and 99.4% (1,477 of 1,486), the tracking baseband alone: 99.3% (1,328 of 1,338) and 98.3% (706 of 718) | `make coverage` |
 | Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
-| Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Drawn mutants (deliberate test bugs), 30 rows of the acquisition engine and 30 of the tracking baseband | every one killed, proved equivalent or waived (at most two per block) | acquisition engine 25 killed, 3 proved equivalent, 2 waived; tracking baseband 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +34.8 ps / -1.0 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +15 ps / +27 ps | `make synth` |
 | Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 208,304 cells, 58,570 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 323,459 cells, 192,498 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
