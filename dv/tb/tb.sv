@@ -8,6 +8,7 @@
 
 module tb;
 
+  import tb_check_pkg::*;
   import tb_pkg::*;
 
 `ifdef SACQ_LARGE

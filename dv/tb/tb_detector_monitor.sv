@@ -15,7 +15,7 @@ module tb_detector_monitor (
   int lane;
 
   initial begin
-    lane = tb_pkg::path_lane($sformatf("%m"));
+    lane = tb_check_pkg::path_index($sformatf("%m"), 0);
     $display("tb: %s monitor %m on lane %0d", "detector", lane);
   end
 
@@ -27,11 +27,11 @@ module tb_detector_monitor (
 
   a_single :
   assert property (@(posedge clk) disable iff (!rst_n || flush) m_row_valid |=> !m_row_valid)
-  else tb_pkg::fail($sformatf("lane %0d m_row_valid held for two cycles", lane));
+  else tb_check_pkg::fail($sformatf("lane %0d m_row_valid held for two cycles", lane));
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_row_valid))
-  else tb_pkg::fail($sformatf("lane %0d m_row_valid unknown", lane));
+  else tb_check_pkg::fail($sformatf("lane %0d m_row_valid unknown", lane));
 
 endmodule
 

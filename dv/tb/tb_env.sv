@@ -3,6 +3,7 @@ package tb_env_pkg;
   timeunit 1ps; timeprecision 1ps;
 
   import tb_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_pkg::*;
 
   localparam int CLK_PERIOD = 2777;

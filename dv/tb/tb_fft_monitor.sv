@@ -16,7 +16,7 @@ module tb_fft_monitor (
   int lane;
 
   initial begin
-    lane = tb_pkg::path_lane($sformatf("%m"));
+    lane = tb_check_pkg::path_index($sformatf("%m"), 0);
     $display("tb: %s monitor %m on lane %0d", "transform", lane);
   end
 
@@ -31,15 +31,15 @@ module tb_fft_monitor (
   // frame markers
   a_first_index :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_first |-> m_index == 11'd0)
-  else tb_pkg::fail($sformatf("lane %0d m_first with m_index %0d", lane, m_index));
+  else tb_check_pkg::fail($sformatf("lane %0d m_first with m_index %0d", lane, m_index));
 
   a_last_index :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_last |-> m_index == 11'd2047)
-  else tb_pkg::fail($sformatf("lane %0d m_last with m_index %0d", lane, m_index));
+  else tb_check_pkg::fail($sformatf("lane %0d m_last with m_index %0d", lane, m_index));
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_valid))
-  else tb_pkg::fail($sformatf("lane %0d m_valid unknown", lane));
+  else tb_check_pkg::fail($sformatf("lane %0d m_valid unknown", lane));
 
 endmodule
 

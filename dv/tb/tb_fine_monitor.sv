@@ -26,7 +26,7 @@ module tb_fine_monitor (
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_cmd_valid, s_cmd_ready, m_res_valid}))
-  else tb_pkg::fail("fine bank s_cmd_valid, s_cmd_ready or m_res_valid unknown");
+  else tb_check_pkg::fail("fine bank s_cmd_valid, s_cmd_ready or m_res_valid unknown");
 
 endmodule
 

@@ -1,5 +1,6 @@
 package tb_pkg;
 
+  import tb_check_pkg::*;
   import tb_regs_pkg::*;
 
   // figures of the specification
@@ -212,46 +213,6 @@ package tb_pkg;
   localparam int CAPTURE_FAST = 1;
   localparam int CAPTURE_BACKDOOR = 2;
 
-  // error accounting
-  int errors = 0;
-  int checks = 0;
-  int quiet_after = 40;
-
-  int reported = 0;
-
-  function automatic void fail(string text);
-    errors++;
-    if (reported < quiet_after) begin
-      reported++;
-      $error("%s", text);
-    end else if (reported == quiet_after) begin
-      reported++;
-      $error("further errors are counted but not printed");
-    end
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    checks++;
-    if (!ok) fail(text);
-  endfunction
-
-  function automatic int path_lane(string path);
-    int value;
-    int scale;
-    for (int i = path.len() - 1; i >= 0; i--) begin
-      if (path[i] == "]") begin
-        value = 0;
-        scale = 1;
-        for (int j = i - 1; j >= 0 && path[j] != "["; j--) begin
-          value += (int'(path[j]) - 48) * scale;
-          scale *= 10;
-        end
-        return value;
-      end
-    end
-    return 0;
-  endfunction
-
   // snapshot bank probes
   localparam int PROBE_READ = 1;
   localparam int PROBE_WRITE = 2;
@@ -285,7 +246,7 @@ package tb_pkg;
         end
       end
     end
-    return found < 0 ? path_lane(path) : found;
+    return found < 0 ? path_index(path, 0) : found;
   endfunction
 
   // record fields

@@ -3,6 +3,7 @@
 -f rtl/models/models.f
 -f rtl/sacq_small.f
 -f rtl/checkers.f
+dv/tb/tb_check_pkg.sv
 dv/tb/tb_regs_pkg.sv
 dv/tb/tb_design_pkg.sv
 dv/tb/tb_pkg.sv

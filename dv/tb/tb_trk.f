@@ -3,6 +3,7 @@
 -f rtl/models/models.f
 -f rtl/sacq_trk.f
 -f rtl/trk_checkers.f
+dv/tb/tb_check_pkg.sv
 dv/tb/trk/tb_trk_regs_pkg.sv
 dv/tb/trk/tb_trk_design_pkg.sv
 dv/tb/trk/tb_trk_pkg.sv

@@ -2,6 +2,7 @@
 
 module tb_trk;
 
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
 
   localparam int FE_PERIOD = 61095;

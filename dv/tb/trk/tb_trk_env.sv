@@ -3,6 +3,7 @@ package tb_trk_env_pkg;
   timeunit 1ps; timeprecision 1ps;
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
 
   localparam int FE_PERIOD = 61095;

@@ -8,6 +8,7 @@ module tb_trk_sample_monitor (
 );
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
 
   always @(posedge fe_clk) begin
@@ -38,6 +39,7 @@ module tb_trk_regs_monitor (
 );
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
 
   always @(posedge fe_clk) begin
@@ -84,6 +86,7 @@ module tb_trk_handoff_monitor (
 );
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
   import tb_trk_design_pkg::START_G2_LSB;
   import tb_trk_design_pkg::START_SAMPLE_LSB;
@@ -164,6 +167,7 @@ module tb_trk_channel_monitor (
 );
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
   import tb_trk_design_pkg::*;
 
@@ -263,6 +267,7 @@ module tb_trk_loop_monitor (
 );
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
 
   import tb_trk_design_pkg::REQ_DUMP;

@@ -1,5 +1,6 @@
 package tb_trk_pkg;
 
+  import tb_check_pkg::*;
   import tb_trk_regs_pkg::*;
 
   localparam int BLOCK = 4096;
@@ -154,45 +155,6 @@ package tb_trk_pkg;
   // mismatches of register accesses, by kind
   longint wrong_reads = 0;
   longint wrong_slverr = 0;
-
-  // error accounting
-  int errors = 0;
-  int checks = 0;
-  int reported = 0;
-  int quiet_after = 40;
-
-  function automatic void fail(string text);
-    errors++;
-    if (reported < quiet_after) begin
-      reported++;
-      $error("%s", text);
-    end else if (reported == quiet_after) begin
-      reported++;
-      $error("further errors are counted but not printed");
-    end
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    checks++;
-    if (!ok) fail(text);
-  endfunction
-
-  function automatic int path_index(string path);
-    int value;
-    int scale;
-    for (int i = path.len() - 1; i >= 0; i--) begin
-      if (path[i] == "]") begin
-        value = 0;
-        scale = 1;
-        for (int j = i - 1; j >= 0 && path[j] != "["; j--) begin
-          value += (int'(path[j]) - 48) * scale;
-          scale *= 10;
-        end
-        return value;
-      end
-    end
-    return -1;
-  endfunction
 
   // front-end timeline: edges since the start, the count of the current cycle (negative before
   // count 0 and in reset) and the stream sample driven at each recent edge
