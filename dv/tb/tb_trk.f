@@ -10,4 +10,5 @@ dv/tb/trk/tb_trk_pkg.sv
 dv/tb/trk/tb_trk_if.sv
 dv/tb/trk/tb_trk_env.sv
 dv/tb/trk/tb_trk_monitors.sv
+dv/tb/trk/tb_trk_cover.sv
 dv/tb/trk/tb_trk.sv

@@ -236,6 +236,7 @@ package tb_trk_pkg;
   longint dumps_by_channel[CHANNELS];
   bit dump_waiting[CHANNELS];
   longint last_cmd_count = -1;
+  int meas_overwrites = 0;
   int max_requests = 0;
 
   function automatic void clear_channel_figures();

@@ -7,7 +7,7 @@ function void configure(string name);
   case (name)
     "registers": void'(add_satellite(3, 40.0, 500.0));
     "one_channel": void'(add_satellite(7, 50.0, 1250.0));
-    "twelve_channels", "fifo_full": begin
+    "twelve_channels", "fifo_full", "corners": begin
       doppler = -750.0 + 250.0 * rnd_range(0, 6);
       phase = rnd_real(0.0, 1022.0);
       for (int s = 0; s < CHANNELS; s++) void'(add_satellite(s + 1, 47.0, doppler, -1, phase));
@@ -40,6 +40,8 @@ task run_test(string name);
     "tr05_fe_reset_apb": test_tr05();
     "loss": test_loss();
     "random": test_random();
+    "corners": test_corners();
+    "doppler_limits": test_doppler_limits();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
