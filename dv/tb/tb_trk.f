@@ -7,6 +7,7 @@ dv/tb/tb_check_pkg.sv
 dv/tb/trk/tb_trk_regs_pkg.sv
 dv/tb/trk/tb_trk_design_pkg.sv
 dv/tb/trk/tb_trk_pkg.sv
+dv/tb/trk/tb_trk_power.sv
 dv/tb/trk/tb_trk_if.sv
 dv/tb/trk/tb_trk_env.sv
 dv/tb/trk/tb_trk_monitors.sv

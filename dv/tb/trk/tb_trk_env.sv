@@ -438,6 +438,7 @@ package tb_trk_env_pkg;
     `include "tb_trk_tests.svh"
     `include "tb_trk_random.svh"
     `include "tb_trk_corners.svh"
+    `include "tb_trk_power_tests.svh"
 
   endclass
 

@@ -18,6 +18,11 @@ function void configure(string name);
       for (int s = 0; s < 6; s++) void'(add_satellite(s + 1, 45.0, doppler, -1, phase));
       void'(add_satellite(20, 50.0, doppler + 2000.0));
     end
+    "power": begin
+      void'(add_satellite(5, 48.0, 750.0));
+      void'(add_satellite(9, 46.0, -1250.0));
+      void'(add_satellite(17, 47.0, 2000.0));
+    end
     "random": begin
       for (int s = 0; s < 6; s++)
         void'(add_satellite(s == 5 ? 133 : 2 * s + 3, rnd_real(40.0, 50.0), 250.0 * rnd_range(-12, 12)));
@@ -42,6 +47,7 @@ task run_test(string name);
     "random": test_random();
     "corners": test_corners();
     "doppler_limits": test_doppler_limits();
+    "power": test_power();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
