@@ -27,6 +27,7 @@ name marks that test as an expected failure of ``make test``.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
 - ``test:trk_pullin_short``, ``test:trk_bits_short``, ``test:trk_loss_short``, ``test:trk_code35_short``: these short runs of ``make tracking`` on fixed target seeds assert the tracking baseband's targets and miss them with the reset loop settings. ``make tracking`` on the reference model gives: pull-in within 500 ms at 35 dB-Hz in 185 of 200 trials (92.5%, target 95%); at 30 dB-Hz only 13 of 24 channels lock after a hit and none keeps lock for 10 s; no loss in 10 s at 35 dB-Hz in 17 of 24 trials; bit sync at the right millisecond within 2 s in 157 of 200 trials (78.5%, target 99%, no wrong millisecond, 43 without sync); C/N0 within 1 dB in the 1 s mean for every tracking channel from 33 to 43 dB-Hz, but 47 of 192 channels from 30 to 45 dB-Hz are either not tracking or outside 1 dB (worst 3.2 dB at 30 to 32 dB-Hz, 1.73 dB at 44 dB-Hz); loss reported within 200 ms in 18 of 24 trials at 35 dB-Hz, because 6 were lost before the switch-off. Met: lock kept 10 s at 40 dB-Hz with 50 Hz/s (24 of 24), RMS code error 0.0130 chip at 35 dB-Hz, no bit error in 14,884 bits, loss within 200 ms at 45 dB-Hz (slowest 160 ms). The reset values were chosen on development seeds 70,000 to 76,999. One pull-in FLL gain cannot both pull in 250 Hz within 500 ms and keep false locks away at 30 dB-Hz, the lock filters start from zero so that the first dumps after a start can declare a false lock, and the C/N0 estimator's bias grows by about 1.4 dB from 31 to 45 dB-Hz, so one ``CN0_OFFSET`` cannot hold every level within 1 dB. These were seen on the development seeds and not yet changed in the specification.
+- ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband is synthesized (``make synth``, worst setup slack before repair +193.2 ps on ``clk`` and +857.6 ps on ``fe_clk``, 80,771 cells, met by 33 ps in the layout estimate) but not laid out, because ``make pnr`` and ``syn/config.mk`` take the two acquisition builds only. Its engine's worst case is measured: twelve dumps in one cycle are served within 1,563 cycles against 3,072 (``trk_loop_unit``).
 - ``test:trk_power``: two of the tracking baseband's three power figures miss the specification by one cycle. The test counts the gated clock edges and the state RAM's sleep level at the power controller's ports against the channels' idle state at the handoff and the engine's requests and results at its own ports. With traffic (two software starts, a hit, a stop in track, a loss and a last stop, 1,796,659 front-end cycles) the engine's clock ran in 29,248 cycles against 29,011 cycles with a request or a result (100.8%, target 105%). A channel lost at a commit sample gets one clock edge at the end of that sample's cycle, in which it is already idle (1 edge in 17,642,549 idle channel cycles, none after the two stops), and the state RAM stays awake in the first cycle in which the last busy channel is idle and the engine has nothing (1 of 224 such cycles). Windows of 10,000 cycles after the reset, after the traffic and after ``POWER_FORCE`` show no channel or engine edge and the RAM asleep, and with ``POWER_FORCE`` set every count shows the forced clocks (``make test``, test ``trk_power``). The microarchitecture keeps a channel's clock running for the edge that clears its event pulses, which the interface specification does not allow.
 - The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine serves twelve dumps within 1,564 cycles of a 16,368-sample period, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.

@@ -884,7 +884,12 @@ module tb_system;
   longint signal_seed;
 
   initial begin
+    real cn0_all;
     void'(sys_simulator_errors(1000000));
+    if ($value$plusargs("cn0=%f", cn0_all)) begin
+      for (int s = 0; s < SATELLITES; s++) cn0[s] = cn0_all;
+      $display("tb_system: every satellite at %0.1f dB-Hz", cn0_all);
+    end
     for (int s = 0; s < SATELLITES; s++) begin
       sys_add_satellite(prn[s], cn0[s], doppler[s], doppler_rate[s], code_phase[s], bit_offset[s],
                         ALTERNATING_BITS);
@@ -922,6 +927,12 @@ module tb_system;
     configure_tracking();
     run_acquisition();
     check_starts();
+
+    // without a hit no channel runs, so waiting for bits would only run to the deadline
+    if (hits.size() == 0) begin
+      fail("no hit to track");
+      finish_test();
+    end
 
     // the acquisition core's clock stops, and the bus clock runs only for accesses from here on
     @(negedge clk);

@@ -25,7 +25,6 @@ endfunction
 task test_corners();
   longint start_sample;
   longint late_sample;
-  longint reached;
   longint limit;
   longint dump_count;
   longint start_count;
@@ -41,7 +40,7 @@ task test_corners();
   wr(REG_IRQ_ENABLE, IRQ_ALL);
   wr(REG_MEAS_PERIOD, 32'd0);
 
-  // a code that the signal lacks, with a pull-in of 20 ms and 30 ms to lock
+  // a code that the signal lacks, and a pull-in of 20 ms that runs out before 30 ms of lock
   fast_loops(30, 100);
   wr(REG_PULL_IN_CFG, pull_in_cfg(20, 2));
   sw_start_values(0, tb_trk_g2(30), fe_count + START_MARGIN + 1000, rnd(), if_step);
