@@ -135,7 +135,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(points, exclusions_path, out_dir, problems):
+def report(points, exclusions_path, out_dir, problems, notes):
     rtl_exclusions, cover_exclusions = read_exclusions(exclusions_path)
     files = design_files()
     built = built_files(out_dir)
@@ -231,6 +231,8 @@ def report(points, exclusions_path, out_dir, problems):
     for key, count, waiver in cover_rows:
         note = f" (excluded: {waiver['reason']})" if waiver else ""
         text.append(f"  {count:>8}  {key}{note}")
+    for note in notes:
+        text.append(f"coverage: note: {note}")
     for problem in problems:
         text.append(f"coverage: {problem}")
     text.append("coverage: PASS" if not problems else "coverage: FAIL")
@@ -261,6 +263,7 @@ def main(argv=None):
 
     data_dir = args.out / "data"
     problems = []
+    notes = []
     try:
         tests = simulator_tests(run_tests.read_tests(ROOT / "dv" / "tests.list"))
         if not tests:
@@ -273,7 +276,11 @@ def main(argv=None):
             elif verdict == "failed":
                 problems.append(f"test {test.name} failed")
             if not list(data_dir.glob(f"{test.name}.*.dat")):
-                problems.append(f"no data file from test {test.name}")
+                # the simulator writes no data when a run stops at a fatal error
+                if verdict == "known":
+                    notes.append(f"no data file from the known failure {test.name}, its counts are left out")
+                else:
+                    problems.append(f"no data file from test {test.name}")
         files = sorted(data_dir.glob("*.dat"))
         if not files:
             raise CoverageError("no coverage data")
@@ -285,7 +292,7 @@ def main(argv=None):
                        check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
         subprocess.run(["verilator_coverage", "--annotate", str(args.out / "annotated"), "--annotate-min", "1",
                         str(merged)], check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
-        return 0 if report(read_data(merged), args.exclusions, args.out, problems) else 1
+        return 0 if report(read_data(merged), args.exclusions, args.out, problems, notes) else 1
     except (CoverageError, OSError, subprocess.CalledProcessError, run_tests.ListError) as error:
         problems.append(str(error))
     for problem in problems:
