@@ -9,7 +9,7 @@ name marks that test as an expected failure of ``make test``.
 - ``test:model_detection_bound``: the fine step of this method at M = 4 cannot reach 95% detection at the threshold that holds false alarms to 2%, whatever cells the coarse step offers it. For every target trial one candidate was placed exactly on the true cell (the true code delay rounded to a sample and the true Doppler rounded to 250 Hz) and judged with the default threshold against the noise figure of the trial's own coarse step, as a detection within 3 samples and 250 Hz. The reference model's fine step then detects 183 of 200 (91.5%), and a double-precision NumPy correlation over the same 3 rows by 35 taps and M = 4, with an exact carrier and code rate in place of the 3-bit tables, detects 189 of 200 (94.5%) (``make detection``). The development seeds 20,000 to 20,199 give 182 and 189. The model misses six trials that the exact carrier detects, because of the 3-bit tables, and both miss the same 11. The window on the true cell holds every cell that counts as a detection, so another rule can win a trial that the bound misses only where that window also holds a larger noise cell outside the detection range that the other rule's windows leave out.
 - ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
 - The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
-- Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 79.1 ps, while the small build meets it by 208.4 ps. The large build's worst path runs from the resampler's lane B command step through the carrier oscillator's step multiples into the upper half of a split phase accumulator, which is loaded when a frame restarts. The oscillator's accumulators were split into halves with a registered carry, proved equal to the old oscillator by ``carrier_nco`` of ``make formal``, and the job queue flags were taken from the held level. Those two rounds of path fixes reached +1.5 ps in the large build before the held RAM read data and the fifth record word moved the paths that synthesis trades for area. The layout estimate of the same run meets the clock by 156 ps (large) and 36 ps (small). After two rounds this miss is left as it is.
+- Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 1.0 ps, while the small build meets it by 34.8 ps. The large build's worst path runs from the APB address input ``s_apb_paddr`` (with its input delay of 40% of the period) through the register block's decode of a job push into the level register of the job queue. On its way the accepted push drives nets of 59 and 72 loads before it reaches the level adder. The earlier worst path, from the resampler's lane B command step through the carrier oscillator's step multiples into its split phase accumulators, no longer appears among the ten worst paths of the report, the last of which has 133.6 ps of slack. The oscillator now forms every step multiple when the resampler takes a command and registers it, so a frame restart loads registers only, and ``carrier_nco`` of ``make formal`` proves it equal to the unsplit oscillator. The layout estimate of the same run meets the clock by 27 ps (large) and 15 ps (small).
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
 - The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.
@@ -26,7 +26,9 @@ name marks that test as an expected failure of ``make test``.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
-- ``test:trk_pullin_short``, ``test:trk_bits_short``, ``test:trk_loss_short``, ``test:trk_code35_short``: these short runs of ``make tracking`` on fixed target seeds assert the tracking baseband's targets and miss them with the reset loop settings. ``make tracking`` on the reference model gives: pull-in within 500 ms at 35 dB-Hz in 185 of 200 trials (92.5%, target 95%); at 30 dB-Hz only 13 of 24 channels lock after a hit and none keeps lock for 10 s; no loss in 10 s at 35 dB-Hz in 17 of 24 trials; bit sync at the right millisecond within 2 s in 157 of 200 trials (78.5%, target 99%, no wrong millisecond, 43 without sync); C/N0 within 1 dB in the 1 s mean for every tracking channel from 33 to 43 dB-Hz, but 47 of 192 channels from 30 to 45 dB-Hz are either not tracking or outside 1 dB (worst 3.2 dB at 30 to 32 dB-Hz, 1.73 dB at 44 dB-Hz); loss reported within 200 ms in 18 of 24 trials at 35 dB-Hz, because 6 were lost before the switch-off. Met: lock kept 10 s at 40 dB-Hz with 50 Hz/s (24 of 24), RMS code error 0.0130 chip at 35 dB-Hz, no bit error in 14,884 bits, loss within 200 ms at 45 dB-Hz (slowest 160 ms). The reset values were chosen on development seeds 70,000 to 76,999. One pull-in FLL gain cannot both pull in 250 Hz within 500 ms and keep false locks away at 30 dB-Hz, the lock filters start from zero so that the first dumps after a start can declare a false lock, and the C/N0 estimator's bias grows by about 1.4 dB from 31 to 45 dB-Hz, so one ``CN0_OFFSET`` cannot hold every level within 1 dB. These were seen on the development seeds and not yet changed in the specification.
+- ``test:trk_track30_short``: at 30 dB-Hz the reference model keeps lock for 10 s after a hit in 17 of 24 trials (``make tracking``) and 8 of 12 in the short run, against all of them. 21 of the 24 reach track within ``PULL_IN_TIME`` and 4 of those are lost later. On the development seeds the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips. The hold trials run for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. Two attempts were made on development seeds (70,000 to 77,999): the choice of the reset values, and a longer ``LOSS_TIME`` of 100 and 120 dumps, which kept 42 and 44 of 48 trials against 41 of 48 but put the slowest loss report at 35 dB-Hz at 197 and 217 ms. The reset value of 80 dumps was kept for the loss target.
+- ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.175 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.68 dB low at 30 dB-Hz. A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against 0 to 0.2 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
+- A channel started without any signal reaches track within ``PULL_IN_TIME`` in 8 of 48 trials (16.7%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), lock kept 10 s at 40 dB-Hz with 50 Hz/s in 24 of 24, an RMS code error of 0.0137 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz, bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,037 bits, and every loss reported within 200 ms (slowest 126 ms at 35 dB-Hz and 134 ms at 45 dB-Hz).
 - ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband is synthesized (``make synth``, worst setup slack before repair +193.2 ps on ``clk`` and +857.6 ps on ``fe_clk``, 80,771 cells, met by 33 ps in the layout estimate) but not laid out, because ``make pnr`` and ``syn/config.mk`` take the two acquisition builds only. Its engine's worst case is measured: twelve dumps in one cycle are served within 1,563 cycles against 3,072 (``trk_loop_unit``).
 - ``test:trk_power``: two of the tracking baseband's three power figures miss the specification by one cycle. The test counts the gated clock edges and the state RAM's sleep level at the power controller's ports against the channels' idle state at the handoff and the engine's requests and results at its own ports. With traffic (two software starts, a hit, a stop in track, a loss and a last stop, 1,796,659 front-end cycles) the engine's clock ran in 29,248 cycles against 29,011 cycles with a request or a result (100.8%, target 105%). A channel lost at a commit sample gets one clock edge at the end of that sample's cycle, in which it is already idle (1 edge in 17,642,549 idle channel cycles, none after the two stops), and the state RAM stays awake in the first cycle in which the last busy channel is idle and the engine has nothing (1 of 224 such cycles). Windows of 10,000 cycles after the reset, after the traffic and after ``POWER_FORCE`` show no channel or engine edge and the RAM asleep, and with ``POWER_FORCE`` set every count shows the forced clocks (``make test``, test ``trk_power``). The microarchitecture keeps a channel's clock running for the edge that clears its event pulses, which the interface specification does not allow.
