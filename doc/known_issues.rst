@@ -31,7 +31,7 @@ name marks that test as an expected failure of ``make test``.
 - A channel started without any signal reaches track within ``PULL_IN_TIME`` in 8 of 48 trials (16.7%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), lock kept 10 s at 40 dB-Hz with 50 Hz/s in 24 of 24, an RMS code error of 0.0137 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz, bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,037 bits, and every loss reported within 200 ms (slowest 126 ms at 35 dB-Hz and 134 ms at 45 dB-Hz).
 - ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband is synthesized (``make synth``, worst setup slack before repair +193.2 ps on ``clk`` and +857.6 ps on ``fe_clk``, 80,771 cells, met by 33 ps in the layout estimate) but not laid out, because ``make pnr`` and ``syn/config.mk`` take the two acquisition builds only. Its engine's worst case is measured: twelve dumps in one cycle are served within 1,563 cycles against 3,072 (``trk_loop_unit``).
-- ``test:trk_power``: two of the tracking baseband's three power figures miss the specification by one cycle. The test counts the gated clock edges and the state RAM's sleep level at the power controller's ports against the channels' idle state at the handoff and the engine's requests and results at its own ports. With traffic (two software starts, a hit, a stop in track, a loss and a last stop, 1,796,659 front-end cycles) the engine's clock ran in 29,248 cycles against 29,011 cycles with a request or a result (100.8%, target 105%). A channel lost at a commit sample gets one clock edge at the end of that sample's cycle, in which it is already idle (1 edge in 17,642,549 idle channel cycles, none after the two stops), and the state RAM stays awake in the first cycle in which the last busy channel is idle and the engine has nothing (1 of 224 such cycles). Windows of 10,000 cycles after the reset, after the traffic and after ``POWER_FORCE`` show no channel or engine edge and the RAM asleep, and with ``POWER_FORCE`` set every count shows the forced clocks (``make test``, test ``trk_power``). The microarchitecture keeps a channel's clock running for the edge that clears its event pulses, which the interface specification does not allow.
+- ``test:trk_power``: two of the tracking baseband's three power figures miss the specification by one or two cycles. The test counts the gated clock edges and the state RAM's sleep level at the power controller's ports against the channels' idle state at the handoff and the engine's requests and results at its own ports. With traffic (two software starts and a hit, stopped in turn, then two starts lost when their pull-in runs out, 945,781 front-end cycles) the engine's clock ran in 15,391 cycles against 15,264 cycles with a request or a result (100.8%, target 105%). Each channel lost at a commit sample gets one clock edge at the end of that sample's cycle, in which it is already idle (2 edges in 9,233,833 idle channel cycles, none after the three stops). The state RAM stays awake for one cycle after the last busy channel has stopped and for two after the last one is lost, with the engine idle (3 of 15,850 such cycles). Windows of 10,000 cycles after the reset, after the traffic and after ``POWER_FORCE`` show no channel or engine edge and the RAM asleep, and with ``POWER_FORCE`` set every count shows the forced clocks (``make test``, test ``trk_power``, the same figures in both simulators). The microarchitecture keeps a channel's clock running for the edge that clears its event pulses, which the interface specification does not allow.
 - The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,563 cycles (``trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.
 - The tracking baseband has no formal proofs and no drawn mutants. Its crossings, FIFO and arbiter are checked by bound assertions in simulation only.
 - A tracking measurement after more than 2^32 ms of tracking is specified but not tested. ``MEAS_EPOCHS`` counts the epochs since the start sample, so a channel must track for 2^32 code periods, about 7.0 x 10^13 front-end cycles (49.7 days of signal). The specification gives no way to preload the sample count or a channel's epoch count, the count restarts from 0 at every front-end reset, and a start at a large sample count only leaves the channel armed until the count reaches it. ``MEAS_BITS`` wraps later still, and ``MEAS_CYCLES`` after no fewer than 2^32 samples (262 s of signal at the largest carrier step), which is also beyond a simulation run. Hits with the Doppler -32,768 and 32,767, whose steps wrap, are tested in ``trk_doppler_limits``.

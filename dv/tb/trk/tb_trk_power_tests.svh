@@ -38,7 +38,6 @@ localparam longint IDLE_WINDOW = 10000;
 
 task test_power();
   longint start_sample;
-  longint off_count;
   longint limit;
   bit taken;
   logic [31:0] data;
@@ -55,7 +54,8 @@ task test_power();
   power_report("idle after the reset");
   power_check_quiet("idle after the reset");
 
-  // two software starts and a hit, a stop in track and a loss when the first signal goes off
+  // two software starts and a hit, stops in turn, then two starts that must be lost when a pull-in
+  // of 20 ms runs out before 30 ms of lock
   tb_trk_power_pkg::clear_window();
   tb_trk_power_pkg::window = 1'b1;
   sw_start(0, 0, satellite_prn[0], START_MARGIN + 2000, start_sample);
@@ -65,15 +65,21 @@ task test_power();
   fe_cycles(START_MARGIN + 20 * MS);
   wr(REG_CH_CMD, cmd_stop(1));
   fe_cycles(10 * MS);
-  off_count = tb_trk_satellite_off(0, stream_base + fe_count + 2 * BLOCK) - stream_base;
-  limit = off_count + 200 * MS;
-  while (loss_events == 0 && fe_count < limit) fe_cycles(MS);
-  check(loss_events == 1, $sformatf("%0d loss events after the signal of channel 0 went off", loss_events));
+  wr(REG_CH_CMD, cmd_stop(0));
+  fe_cycles(5 * MS);
   wr(REG_CH_CMD, cmd_stop(2));
   fe_cycles(UPDATE_LAG + 200);
+  wr(REG_LOCK_TIME, lock_time(30, 100));
+  wr(REG_PULL_IN_CFG, pull_in_cfg(20, 2));
+  check(!last_error, "PULL_IN_CFG refused with every channel idle");
+  sw_start(0, 0, satellite_prn[0], START_MARGIN + 2000, start_sample);
+  sw_start_values(1, tb_trk_g2(30), fe_count + START_MARGIN + 3000, rnd(), if_step);
+  limit = fe_count + START_MARGIN + 60 * MS;
+  while (loss_events < 2 && fe_count < limit) fe_cycles(MS);
+  fe_cycles(200);
   tb_trk_power_pkg::window = 1'b0;
   power_report("with traffic");
-  check(lock_events >= 2 && dump_events > 0, $sformatf("%0d locks and %0d dumps in the traffic window", lock_events,
+  check(loss_events == 2 && dump_events > 0, $sformatf("%0d losses and %0d dumps in the traffic window", loss_events,
         dump_events));
   check(tb_trk_power_pkg::idle_channel_edges == 0, $sformatf(
         "%0d clock edges of idle channels with traffic", tb_trk_power_pkg::idle_channel_edges));
