@@ -70,10 +70,10 @@ make lint elab test coverage formal mutants
 | `make throughput` | Latency and cycles per PRN of both builds |
 | `make power` | Clock enables when idle and during a job in both builds |
 | `make coverage` | Line, branch and cover point coverage of the RTL over the simulator tests |
-| `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, and the same properties in both simulators |
+| `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, the tracking block's bit FIFO, crossings, handoff reservations, generation rule and loop engine arbiter, and the same properties in both simulators |
 | `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
-| `make synth` | Both builds synthesized for ASAP7, worst slack per clock in `build/synth/` |
-| `make pnr` | Both builds synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job from an unknown state, and the pass criteria read from the reports (outside CI) |
+| `make synth` | Both builds and the tracking baseband synthesized for ASAP7, worst slack per clock in `build/synth/` |
+| `make pnr` | Both builds and the tracking baseband synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job and the tracking baseband's through its `tr02_tick` and `hit_drops` tests from an unknown state, and the pass criteria read from the reports (outside CI). `PNR_BUILDS` names a part of them |
 
 ## Measured results
 
@@ -93,7 +93,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
 | Line and branch coverage of the RTL (both blocks) over the simulator tests | at least 90% each | 99.4% of lines (4,104 of 4,127), 99.0% of branches (2,161 of 2,182), all 22 cover points hit, no exclusions. The acquisition builds alone: 99.5% (2,822 of 2,835) and 99.4% (1,477 of 1,486), the tracking baseband alone: 99.3% (1,328 of 1,338) and 98.3% (706 of 718) | `make coverage` |
-| Proofs of the FIFOs, the two arbiters and the job order | every task proved | 16 tasks pass: 10 property tasks (unbounded for the FIFOs, the arbiters' control and the carrier oscillator's miter, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 6 cover tasks that reach the checked cases | `make formal` |
+| Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows | every one killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +34.8 ps / -1.0 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +15 ps / +27 ps | `make synth` |
@@ -108,7 +108,13 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +193.2 ps / +857.6 ps (80,771 cells) | `make synth` |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +247.4 ps / +649.2 ps (82,718 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 87,194 cells, 12,441 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +329.1 / +439.3 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +58.6 / +10.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 91,284 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
+| `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
 | Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
@@ -124,6 +130,8 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on three cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
+
+The tracking baseband, with 82,718 cells after synthesis and 87,194 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes four to seven minutes on three cores.
 
 ## Repository
 
