@@ -3,6 +3,7 @@ package tb_trk_env_pkg;
   timeunit 1ps; timeprecision 1ps;
 
   import tb_trk_regs_pkg::*;
+  import tb_check_pkg::*;
   import tb_trk_pkg::*;
 
   localparam int FE_PERIOD = 61095;
@@ -436,6 +437,8 @@ package tb_trk_env_pkg;
 
     `include "tb_trk_tests.svh"
     `include "tb_trk_random.svh"
+    `include "tb_trk_corners.svh"
+    `include "tb_trk_power_tests.svh"
 
   endclass
 

@@ -7,7 +7,7 @@ function void configure(string name);
   case (name)
     "registers": void'(add_satellite(3, 40.0, 500.0));
     "one_channel": void'(add_satellite(7, 50.0, 1250.0));
-    "twelve_channels", "fifo_full": begin
+    "twelve_channels", "fifo_full", "corners": begin
       doppler = -750.0 + 250.0 * rnd_range(0, 6);
       phase = rnd_real(0.0, 1022.0);
       for (int s = 0; s < CHANNELS; s++) void'(add_satellite(s + 1, 47.0, doppler, -1, phase));
@@ -17,6 +17,11 @@ function void configure(string name);
       phase = rnd_real(0.0, 1022.0);
       for (int s = 0; s < 6; s++) void'(add_satellite(s + 1, 45.0, doppler, -1, phase));
       void'(add_satellite(20, 50.0, doppler + 2000.0));
+    end
+    "power": begin
+      void'(add_satellite(5, 48.0, 750.0));
+      void'(add_satellite(9, 46.0, -1250.0));
+      void'(add_satellite(17, 47.0, 2000.0));
     end
     "random": begin
       for (int s = 0; s < 6; s++)
@@ -40,6 +45,9 @@ task run_test(string name);
     "tr05_fe_reset_apb": test_tr05();
     "loss": test_loss();
     "random": test_random();
+    "corners": test_corners();
+    "doppler_limits": test_doppler_limits();
+    "power": test_power();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
