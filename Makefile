@@ -219,7 +219,7 @@ throughput:
 # clock enables when idle and during a job, both builds
 power:
 	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests power_idle power_idle_large power_job power_job_large \
-		power_job_m1 power_job_m1_large power_job_m16_large power_job_forced
+		power_job_m1 power_job_m1_large power_job_m16_large power_job_forced trk_power
 
 # tracking testbench runs too long for make test
 .PHONY: trk-long
