@@ -2,6 +2,8 @@
 
 Stresa-ACQ is a GPS L1 C/A snapshot acquisition engine for a low-power GNSS receiver. It captures a snapshot of 2-bit IF samples from the RF front end, searches a queue of codes over 21 Doppler rows by 2,048 code phases with FFT correlation, refines the four best row peaks over 105 serial correlators each with code-Doppler compensation, and hands each hit to the tracking block. The method is the two-step hybrid search of "An Efficient Signal Acquisition Method for GPS Software-Defined Radio Receivers" (Section III). Its companion, the tracking baseband `sacq_trk`, takes those hits and keeps up to twelve satellites locked on the live samples with carrier, code and bit-sync loops. The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and the testbench, and targets ASAP7 with the core clock at 360.096 MHz and the front-end clock at 16.368 MHz.
 
+This is release 1.1, which holds two blocks: the acquisition engine in its small and large builds (`sacq_small`, `sacq_large`) and the tracking baseband (`sacq_trk`). The figures below are from runs of this RTL, and every missed target is listed in `doc/known_issues.rst` with its figure.
+
 ```
  fe_clk | clk
  front end -> capture --async FIFO--> capture core side -> bank arbiter -> snapshot RAM (1 bank per ms)
