@@ -30,7 +30,7 @@ name marks that test as an expected failure of ``make test``.
 - ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.225 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.625 dB low at 30 dB-Hz. A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against less than 0.25 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
 - A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. No target covers these channels and no trial measures them. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
 - A channel started without any signal reaches track within ``PULL_IN_TIME`` in 8 of 48 trials (16.7%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), lock kept 10 s at 40 dB-Hz with 50 Hz/s in 24 of 24, an RMS code error of 0.0136 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz, bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,049 bits, and every loss reported within 200 ms (slowest 126 ms at 35 dB-Hz and 117 ms at 45 dB-Hz).
-- The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on 64 register reads, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
+- The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on register reads that differ from the model and from the RTL, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
 - The tracking baseband's power targets (no enabled clock on an idle channel, the engine's enable within 105% of its busy cycles, the state RAM asleep with no channel running) are not measured by any test.
 - The tracking testbench has no cover points of its own, so the 22 cover points of ``make coverage`` are the acquisition engine's.
 - The tracking baseband has no formal proofs and no drawn mutants. Its crossings, FIFO and arbiter are checked by bound assertions in simulation only.
