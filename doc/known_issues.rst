@@ -20,7 +20,7 @@ name marks that test as an expected failure of ``make test``.
 - The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests retire 63, 61 and 70 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 60, 54 and 63 are normal results (95%, 89% and 90%), 2, 7 and 7 are aborted and 1, 0 and 0 are capture errors (``make test``). ``random_s2`` and ``random_large_s3`` retire no capture-error record and have no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.
-- Mutants M05 and M11 are waived with the reasons in ``dv/mutants/dispositions.txt``.
+- Mutants M05, M11, M41 and M49 are waived with the reasons in ``dv/mutants/dispositions.txt``. M41 keeps the tracking block's state RAM awake, which no test sees, because the tracking testbench checks no sleep pin.
 - A clean clone of the continuous-integration run (``.ci/run``) took 18 min 28 s and about 120 min of CPU time on the eight-core machine while other work ran beside it (``make lint`` 31 s, ``make elab`` 2 s, ``make test coverage`` 764 s, ``make formal`` 123 s, ``make mutants`` 188 s), with the tracking baseband's tests and the two system runs included. An earlier version of the run without the tracking block, held to two cores with ``taskset -c 0,1`` on a loaded machine, took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their builds.
 - The interface specification gives no length for the core's release sequence, so the top-level testbench checks ``s_apb_pready`` low only after the clk edges at which any reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises). It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
@@ -33,5 +33,5 @@ name marks that test as an expected failure of ``make test``.
 - The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on register reads that differ from the model and from the RTL, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
 - The tracking baseband's power targets (no enabled clock on an idle channel, the engine's enable within 105% of its busy cycles, the state RAM asleep with no channel running) are not measured by any test.
 - The tracking testbench has no cover points of its own, so the 22 cover points of ``make coverage`` are the acquisition engine's.
-- The tracking baseband has no formal proofs and no drawn mutants. Its crossings, FIFO and arbiter are checked by bound assertions in simulation only.
+- ``make formal`` proves the tracking block's bit FIFO, crossings, handoff reservations, generation rule and engine arbiter with the cuts and assumptions listed in ``dv/formal/README.rst``. The crossings' latency, accesses and hits that start before the crossing is quiet after a reset, and the engine's time from a take to its answer (whose proof did not finish within 15 minutes) are checked in simulation only. The crossing proofs assume that each reset is held for two rising edges of both clocks, as the interface specification requires. Without that assumption the hit crossing's proof found a hit taken twice by the handoff and a second ``s_hit_ready`` after the source had withdrawn the hit, so a shorter reset pulse is outside the design's rules. A front-end reset while ``clk`` is stopped, which the specification allows with no access or hit in flight, is not in the proofs.
 - A tracking measurement after more than 2^32 ms of tracking, and a hit with the Doppler -32,768 (whose carrier step wraps), are specified but not tested.
