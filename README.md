@@ -94,7 +94,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
-| Line and branch coverage of the RTL (both blocks) over the simulator tests | at least 90% each | 99.4% of lines (4,104 of 4,127), 99.0% of branches (2,161 of 2,182), all 22 cover points hit, no exclusions. The acquisition builds alone: 99.5% (2,822 of 2,835) and 99.4% (1,477 of 1,486), the tracking baseband alone: 99.3% (1,328 of 1,338) and 98.3% (706 of 718) | `make coverage` |
+| Line and branch coverage of the RTL (both blocks) over the simulator tests, and the cover points | at least 90% each | 99.5% of lines (4,489 of 4,512), 99.1% of branches (2,501 of 2,523), no line exclusions. The acquisition builds alone: 99.5% (2,830 of 2,843) and 99.4% (1,481 of 1,490), the tracking baseband alone: 99.4% (1,659 of 1,669) and 98.7% (1,020 of 1,033). 40 of 41 cover points hit (22 of the acquisition engine, 18 of the tracking baseband), the tracking point `c_overrun` excluded because no stimulus at the ports can cause an overrun | `make coverage` |
 | Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows of the acquisition engine and 30 of the tracking baseband | every one killed, proved equivalent or waived (at most two per block) | acquisition engine 25 killed, 3 proved equivalent, 2 waived; tracking baseband 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +34.8 ps / -1.0 ps | `make synth` |
