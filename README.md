@@ -127,6 +127,9 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | C/N0 within 1 dB, 1 s mean, 30 to 45 dB-Hz, 192 channels | every channel | 189 of 192, worst 1.225 dB | `make tracking` |
 | Loss reported within 200 ms of the switch-off, 24 trials at 35 / 45 dB-Hz | every trial | 24 of 24 / 24 of 24, slowest 126 ms / 117 ms | `make tracking` |
 | No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 24 of 24 | `make tracking` |
+| Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,391 of 15,264) | `make power` |
+| Clock edges of idle channels, `trk_power` | none | 2 in 9,233,833 idle-channel cycles (one edge after each loss commit) | `make power` |
+| State RAM awake with no channel busy and the engine idle, `trk_power` | never | 3 of 15,850 cycles (one cycle after the last stop, two after the last loss) | `make power` |
 | Channels that reach track with no signal, 48 trials | none set | 8 of 48 (16.7%) | `make tracking` |
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
