@@ -132,7 +132,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | State RAM awake with no channel busy and the engine idle, `trk_power` | never | 3 of 15,850 cycles (one cycle after the last stop, two after the last loss) | `make power` |
 | Channels that reach track with no signal, 48 trials | none set | 8 of 48 (16.7%) | `make tracking` |
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
-| Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4, 22 to 28 bits per channel, no error, two signal seeds | `make test TESTS='system_four_satellites system_four_satellites_seed2'` |
+| Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4 with no bit error on two signal seeds. With every satellite at 35 dB-Hz (third seed) the small build at M = 4 acquires none of the four, so nothing reaches the tracking block (a known issue) | `make test TESTS='system_four_satellites system_four_satellites_seed2 system_four_satellites_cn0_35'` |
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on three cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
