@@ -166,16 +166,16 @@ Clocks and resets
 
 ``clk`` and ``fe_clk`` are asynchronous. Each reset is asserted asynchronously and released through a reset synchronizer in its own clock, and the logic behind it uses synchronous reset. A reset pulse of any length, even shorter than one ``fe_clk`` period, is seen by both domains.
 
-A core reset (``rst_n`` low) clears every register, the job queue, the result FIFO, the result port and all jobs. The code RAM keeps its contents. From the first ``clk`` edge after ``rst_n`` falls, while the core is in reset and for the release sequence after it, ``s_apb_pready`` and ``m_res_valid`` stay low and ``irq`` is low. The front end stops writing the crossing FIFO and drops any capture until the core is out of reset. The core's crossing logic is released only after the front end confirms that its half of the crossing is clear, so no stale FIFO word can be read after a reset. An APB access started in the first cycle after ``s_apb_pready`` can first be high is served normally. The ``abort`` pin is first sampled in the first cycle in which ``s_apb_pready`` can be high, so a pin that rises during the reset or its release sequence acts as a pin held high. Because ``PREADY`` stays low while the core is in reset or releasing, an access that starts earlier simply waits.
+A core reset (``rst_n`` low) clears every register, the job queue, the result FIFO, the result port and all jobs. The code RAM keeps its contents. From the first ``clk`` edge after ``rst_n`` falls, while the core is in reset and for the release sequence after it, ``s_apb_pready`` and ``m_res_valid`` stay low and ``irq`` is low. The front end stops writing the crossing FIFO and drops any capture until the core is out of reset. The core's crossing logic is released only after the front end confirms that its half of the crossing is clear, so no stale FIFO word can be read after a reset. The release sequence lasts two ``clk`` cycles: the core leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and an access held through the reset completes a few cycles later. The capture becomes idle only after the front end has taken the release as well, within 2 ``fe_clk`` cycles and 3 ``clk`` cycles after ``rst_n`` rises (``CAPTURE_IDLE`` reads 1 within about 47 cycles at the rated clocks). Until then ``STATUS`` reads 0 and a capture start is refused. An APB access started in the first cycle after ``s_apb_pready`` can first be high is served normally. The ``abort`` pin is first sampled in the first cycle in which ``s_apb_pready`` can be high, so a pin that rises during the reset or its release sequence acts as a pin held high. Because ``PREADY`` stays low while the core is in reset or releasing, an access that starts earlier simply waits.
 
-A front-end reset (``fe_rst_n`` low) clears the front-end sample counter and ends any running capture. Banks that were complete stay filled, the partial bank is dropped, and ``ERROR_FLAGS.FE_RESET`` is set. Jobs that need a bank that will now never be filled retire with a capture-error record. A capture start during a front-end reset, or before the front end has confirmed its release, is refused like any start while the capture is not idle. Samples on ``fe_sample`` are ignored while either domain is in reset.
+A front-end reset (``fe_rst_n`` low) clears the front-end sample counter and ends any running capture. Banks that were complete stay filled, the partial bank is dropped, and, when it ends a running capture, ``ERROR_FLAGS.FE_RESET`` is set. Jobs that need a bank that will now never be filled retire with a capture-error record. A capture start during a front-end reset, or before the front end has confirmed its release, is refused like any start while the capture is not idle. Samples on ``fe_sample`` are ignored while either domain is in reset.
 
 Front-end samples and the snapshot
 ----------------------------------
 
 One sample is taken at every rising edge of ``fe_clk``. Its value is ``v = (1 - 2 sign) (1 + 2 magnitude)``, so one of +1, +3, -1, -3. A free-running 64-bit counter counts ``fe_clk`` edges from the end of the front-end reset: the sample taken at the third rising edge after ``fe_rst_n`` rises has the count 0. A core reset alone does not disturb the counter. The count of the first captured sample is the snapshot's start count (``START_COUNT``), which is also sent with every hit on the result port.
 
-A capture takes ``CAPTURE_LEN`` ms, that is ``16,368 x CAPTURE_LEN`` consecutive samples, into banks 0 to ``CAPTURE_LEN - 1``. Sample ``n`` of the snapshot (``n = 0`` is the first) is sample ``i = n mod 16,368`` of bank ``n / 16,368``. A bank is filled when all its samples are written. Jobs can be queued and can run while the capture is still filling later banks.
+A capture takes ``CAPTURE_LEN`` ms, that is ``16,368 x CAPTURE_LEN`` consecutive samples, into banks 0 to ``CAPTURE_LEN - 1``. Sample ``n`` of the snapshot (``n = 0`` is the first) is sample ``i = n mod 16,368`` of bank ``n / 16,368``. A bank is filled when all its samples are written. Its ``FILLED`` bit is set within 400 ``fe_clk`` cycles after its last sample. Jobs can be queued and can run while the capture is still filling later banks.
 
 The capture ends normally after its last sample, or early on overflow, abort or a front-end reset. Overflow happens when the crossing FIFO is full when a word must be written, which cannot happen while the core clock runs at its rated frequency. It sets ``ERROR_FLAGS.OVERFLOW`` and ``IRQ_STATUS.OVERFLOW``. The banks not filled by then are never filled.
 
@@ -206,7 +206,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``STATUS``
      - RO
      - see text
-     - [0] ``CAPTURE_RUNNING``, [1] ``CAPTURE_IDLE``, [2] ``BUSY`` (a job is queued or in flight), [3] ``ABORTING``, [4] ``CAPTURED`` (a capture was started since core reset), [13:8] ``QUEUE_LEVEL``, [31:16] ``FILLED`` (bank filled flags)
+     - [0] ``CAPTURE_RUNNING``, [1] ``CAPTURE_IDLE``, [2] ``BUSY`` (a job is queued or in flight), [3] ``ABORTING``, [4] ``CAPTURED`` (a capture was started since core reset), [13:8] ``QUEUE_LEVEL`` (queued jobs that have not started), [31:16] ``FILLED`` (bank filled flags)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -226,7 +226,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Bits not listed r
      - ``START_COUNT_LO``
      - RO
      - 0
-     - Start count of the current or last capture, bits [31:0]
+     - Start count of the current or last capture, bits [31:0]. A capture's count replaces the previous one within 4 ``fe_clk`` cycles after the write that starts it
    * - 0x01C
      - ``START_COUNT_HI``
      - RO
@@ -328,7 +328,7 @@ After a reset ``STATUS`` reads 0 until the capture becomes idle, and then 0x2. R
 APB access
 ~~~~~~~~~~
 
-Every access has at least one wait state. A register access completes with ``PREADY`` high in the second cycle of its access phase, and it takes effect at the end of the first cycle of its access phase (the write, a W1C, a push or a pop, and the ``PSLVERR`` decision). The same-cycle rules of this document refer to that cycle. A code RAM access completes within 32 cycles of its access phase while the RAM is awake, and within 32 cycles after the RAM's wake-up when it was asleep. ``PSLVERR`` is asserted, in the completing cycle, for:
+Every access has at least one wait state. A register access completes with ``PREADY`` high in the second cycle of its access phase, and it takes effect at the end of the first cycle of its access phase (the write, a W1C, a push or a pop, and the ``PSLVERR`` decision). The same-cycle rules of this document refer to that cycle. A code RAM access completes within 32 cycles of its access phase while the RAM is awake, and within 40 cycles of its access phase when it was asleep. ``PSLVERR`` is asserted, in the completing cycle, for:
 
 - an address from 0x000 to 0x1FFC not listed above, and a code RAM slot at or above ``CODE_SLOTS`` (reads return 0, writes are ignored),
 - a write with ``PSTRB`` other than 0xF (ignored),
@@ -419,7 +419,7 @@ After each odd stage ``s < 10`` every element is multiplied by a twiddle factor.
 
 After stage 10, ``x[p]`` holds ``X[bitrev11(p)]``, and the transform delivers ``x[0]`` to ``x[2047]`` in that order (arrival order ``p``). Frames go in and out at one sample per cycle, back to back.
 
-An inverse frame swaps the real and imaginary parts of every input sample, runs the same transform, and swaps them again at the output. This gives the unnormalized inverse transform, scaled only by the schedule.
+An inverse frame swaps the real and imaginary parts of every input sample, runs the same transform, and swaps them again at the output. This gives the unnormalized inverse transform, scaled only by the schedule. Inverse after forward returns the input, times 2,048 and divided by 2 for each scaled stage of either frame, within the rounding of the scaled stages when the scaling is on the inverse side. Every scaled stage rounds halves up, so scaled forward stages leave a small positive bias in every bin, and an unscaled inverse gathers that bias at sample 0, where the error is then far larger than elsewhere.
 
 A frame saturated when any rail of any stage or twiddle product was saturated. The sticky flags ``SAT_FLAGS`` [0] to [2] record saturation by frame type.
 
@@ -568,6 +568,8 @@ Every job retires exactly one record, in job order, into the 32-entry result FIF
      - 0
      - 0
 
+``SAT`` is 0 in aborted and capture-error records.
+
 Word 4 lets software judge the best row's peak against its strongest other code phase, such as a second signal on the same code or a multipath replica. ``SECOND_HIGH`` is in the units of the best row's ``PEAK`` divided by 128, and the second peak's code phase follows from ``SECOND_LAG`` as the coarse cell's does.
 
 ``PEAK`` and ``NOISE`` are limited to 2^32 - 1, which sets ``SAT`` and ``SAT_FLAGS`` [5]. A record is committed when the result FIFO accepts it, and ``IRQ_STATUS.RESULT`` is set then. Software reads the head record in ``RESULT_WORD0`` to ``RESULT_WORD4`` and removes it by writing ``RESULT_POP``.
@@ -593,7 +595,7 @@ Interrupt
    * - ``OVERFLOW``
      - A capture overflows
    * - ``ERROR``
-     - Hardware sets an ``ERROR_FLAGS`` bit (an event, so clearing ``ERROR`` leaves the flags as they are)
+     - An error event, also one whose ``ERROR_FLAGS`` bit is already set (clearing ``ERROR`` leaves the flags as they are)
    * - ``ABORT_DONE``
      - An abort completes
    * - ``SATURATION``
@@ -647,7 +649,7 @@ Jobs pass in order through the queue, the coarse step, a two-entry handoff, the 
 Abort
 -----
 
-An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, stops the capture and every job. ``ABORTING`` is set, pushes and capture starts are refused, and the transform, spectrum unit, detector and fine bank are flushed, also between two candidates of a fine step. Every job in flight or in the queue retires one aborted record, oldest first, except a job whose record the result FIFO has already accepted. The aborted records are subject to the same FIFO back-pressure as any record. When the last one is committed and the units are idle, ``ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set. With a free FIFO and the port empty or disabled, an abort completes within 8,192 cycles plus 4 cycles per aborted record.
+An abort, from a rising edge of the ``abort`` pin or a write of ``CTRL.ABORT``, stops the capture and every job. ``ABORTING`` is set, pushes and capture starts are refused, and the transform, spectrum unit, detector and fine bank are flushed, also between two candidates of a fine step. Every job in flight or in the queue retires one aborted record, oldest first, except a job whose record the result FIFO has already accepted. The aborted records are subject to the same FIFO back-pressure as any record. When the last one is committed and the units are idle, ``ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set. ``ABORT_DONE`` does not wait for the capture, which becomes idle within 8 ``fe_clk`` cycles after the abort, so a capture start in between is refused. With a free FIFO and the port empty or disabled, an abort completes within 8,192 cycles plus 4 cycles per aborted record.
 
 Power
 -----

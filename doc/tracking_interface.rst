@@ -173,7 +173,7 @@ One sample is taken at every rising edge of ``fe_clk``. Its value is ``v = (1 - 
 APB access
 ----------
 
-An access is carried to the front end by a request and acknowledge handshake on held signals. The access takes effect in one ``fe_clk`` cycle (the write, a W1C, a command, a pop, the read and the ``PSLVERR`` decision), and it completes some ``clk`` cycles later with ``PREADY`` high for one cycle, the read data and ``PSLVERR`` held from the front end. While both clocks run, an access completes within 4 ``fe_clk`` cycles and 6 ``clk`` cycles of its access phase. The count at which a command took effect is reported by the register it acts on (``CH_START``, ``CH_END``, ``MEAS_COUNT``), so a testbench can follow every outcome without knowing the crossing delay.
+An access is carried to the front end by a request and acknowledge handshake on held signals. The access takes effect in one ``fe_clk`` cycle (the write, a W1C, a command, a pop, the read and the ``PSLVERR`` decision), and it completes some ``clk`` cycles later with ``PREADY`` high for one cycle, the read data and ``PSLVERR`` held from the front end. While both clocks run, an access completes within 4 ``fe_clk`` cycles and 6 ``clk`` cycles of its access phase, counted from the end of the front end's release sequence when an access starts before it. The count at which a command took effect is reported by the register it acts on (``CH_END``, ``MEAS_COUNT``), so a testbench can follow every outcome without knowing the crossing delay. A start whose ``START_SAMPLE`` lies within the access's counts of ``N + START_MARGIN`` may be judged either way.
 
 ``PSLVERR`` is asserted for:
 
@@ -435,7 +435,7 @@ Channel ``c`` (0 to 11) has sixteen read-only registers at 0x100 + 0x40 c + offs
      - ``MEAS_CARRIER``
      - Carrier step in use at the tick
 
-``STATE`` reads 0 while the channel is stopping. ``CH_STATUS`` fields other than ``STATE``, ``STOPPING``, ``OVERRUN`` and ``GENERATION`` read 0 while the channel is idle, starting, armed or stopping. ``CH_CARRIER`` and ``CH_CODE`` read 0 while the channel is idle.
+``STATE`` reads 0 while the channel is stopping. ``CH_STATUS`` fields other than ``STATE``, ``STOPPING``, ``OVERRUN`` and ``GENERATION`` read 0 while the channel is idle, starting, armed or stopping. ``CH_CARRIER`` and ``CH_CODE`` read 0 while the channel is idle. While the channel is starting or armed, ``CH_CARRIER`` and ``CH_CODE`` hold ``C0`` and ``R0``, and while it is stopping, the steps committed before the stop.
 
 Channel states
 --------------
@@ -548,7 +548,7 @@ In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_coun
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
 
-Bit synchronization runs on dumps that find the channel already in track and not yet synchronized, unless the start was made without data bits. SBAS signals (PRN 120 to 158) carry 500 symbols per second, which a 20 ms synchronizer cannot frame, so a hit of those PRNs starts its channel without data bits, and so does a software start with ``START_G2.NO_BITS`` set. Such a channel tracks and measures but never synchronizes, and it pushes no bit entries. When ``IP`` and ``IPp`` differ in sign (a value is negative or not), the histogram bin ``m`` of the dump increases by one, saturating at 255. Then, with ``h`` the new value of bin ``m``: when ``m = best``, ``best_count = h``; otherwise when ``h > best_count``, ``second = best_count``, ``best = m`` and ``best_count = h``; otherwise when ``h > second``, ``second = h``. So ``best`` is the first bin to reach the highest count and ``second`` is the highest count of the other bins. When ``best_count - second >= BITSYNC_MARGIN`` after this update, the channel is synchronized with ``BIT_POSITION = best``: a data bit starts with every period ``p`` for which ``p mod 20 = best``.
+Bit synchronization runs on dumps that find the channel already in track and not yet synchronized, unless the start was made without data bits. SBAS signals (PRN 120 to 158) carry 500 symbols per second, which a 20 ms synchronizer cannot frame, so a hit of those PRNs starts its channel without data bits, and so does a software start with ``START_G2.NO_BITS`` set. Such a channel tracks and measures but never synchronizes, and it pushes no bit entries. When ``IP`` and ``IPp`` differ in sign (a value is negative or not), the histogram bin ``m`` of the dump increases by one, saturating at 255. Then, with ``h`` the new value of bin ``m``: when ``m = best``, ``best_count = h``; otherwise when ``h > best_count``, ``second = best_count``, ``best = m`` and ``best_count = h``; otherwise when ``h > second``, ``second = h``. So ``best`` is the first bin to reach the highest count and ``second`` is the highest count of the other bins. When ``best_count - second >= BITSYNC_MARGIN`` after this update, the channel is synchronized with ``BIT_POSITION = best``: a data bit starts with every period ``p`` for which ``p mod 20 = best``. The margin is tested on every dump on which the synchronizer runs, with or without a sign change.
 
 Data bits
 ~~~~~~~~~
@@ -631,7 +631,7 @@ A pop of an empty FIFO sets ``FLAGS.POP_EMPTY`` and changes nothing else. The na
 Measurements
 ------------
 
-A measurement tick happens at the counts ``M_PERIOD``, ``2 M_PERIOD`` and so on after the front-end reset, with ``M_PERIOD`` the value of ``MEAS_PERIOD``, and at the count at which ``CTRL.MEAS_REQUEST`` is written. A write of ``MEAS_PERIOD`` at count ``N`` places the next periodic tick at ``N + MEAS_PERIOD``, and a value of 0 stops periodic ticks. Two ticks at one count are one tick. A tick at count ``n`` increments ``MEAS_TICK``, stores ``n`` in ``MEAS_COUNT``, sets ``IRQ_STATUS.MEAS`` and latches, for every channel, the values that apply to the sample with count ``n``:
+A measurement tick happens at the counts ``M_PERIOD``, ``2 M_PERIOD`` and so on after the front-end reset, with ``M_PERIOD`` the value of ``MEAS_PERIOD``, and at the count at which ``CTRL.MEAS_REQUEST`` is written. A write of ``MEAS_PERIOD`` at count ``N`` places the next periodic tick at ``N + 1 + MEAS_PERIOD``, and a value of 0 stops periodic ticks. Two ticks at one count are one tick. A tick at count ``n`` increments ``MEAS_TICK``, stores ``n`` in ``MEAS_COUNT``, sets ``IRQ_STATUS.MEAS`` and latches, for every channel, the values that apply to the sample with count ``n``:
 
 - ``MEAS_STATUS`` from ``CH_STATUS``,
 - ``MEAS_CHIP`` and ``MEAS_CODE_FRAC`` from ``k`` and ``F``,
@@ -645,7 +645,7 @@ A channel that is not running at count ``n`` latches 0 in every field except ``M
 Interrupts
 ----------
 
-``irq`` is the register ``(IRQ_STATUS & IRQ_ENABLE) != 0``, one ``fe_clk`` cycle after the status and enable it reflects. The status bits are set by these events:
+``irq`` is the register ``(IRQ_STATUS & IRQ_ENABLE) != 0``, one ``fe_clk`` cycle after the status and enable it reflects. A status bit is set at the end of the ``fe_clk`` cycle of its event, so an event at count ``c`` (a commit sample or a tick) reads in ``IRQ_STATUS`` from count ``c + 1`` and raises ``irq`` from count ``c + 2``. The status bits are set by these events:
 
 .. list-table::
    :header-rows: 1
@@ -717,7 +717,7 @@ A channel's clock runs only while it is not idle or is being started, and the lo
 Targets
 -------
 
-These are the block's own specification figures. Statistics are measured on the bit-exact reference model, on seeds other than those used to choose defaults, and a set of runs through the RTL must equal the model.
+These are the block's own specification figures. Statistics are measured on the bit-exact reference model, on seeds other than those used to choose defaults, and a set of runs through the RTL must equal the model. The tracking, bit, C/N0 and loss figures are measured from hits, whose code phase and Doppler carry the rounding of the acquisition engine's units (half a sample and 125 Hz).
 
 .. list-table::
    :header-rows: 1
@@ -733,7 +733,7 @@ These are the block's own specification figures. Statistics are measured on the 
    * - Bits, 35 dB-Hz
      - Bit sync at the right millisecond within 2 s in at least 99% of 200 trials, and no bit error in 1,500 bits
    * - C/N0, 30 to 45 dB-Hz
-     - Within 1 dB of the truth, averaged over 1 s
+     - Within 1 dB of the truth, averaged over the second from 2 to 3 s after the start
    * - Loss
      - Reported within 200 ms after the signal is removed from a channel in track, before or after its bit sync, with or without data bits, at 35 and at 45 dB-Hz, and no loss in 10 s at 35 dB-Hz
    * - Power
