@@ -678,6 +678,6 @@ A unit holds valid data in a cycle in which a sample, word, product or accumulat
    * - Fine bank
      - Snapshot and code reads from the accepted request to the read data, one cycle per four samples accumulated (``M x 4,092`` a candidate), and the cycles from a candidate's last sample to its result while no later candidate is taking samples
 
-The SRAMs sleep between jobs: a snapshot bank sleeps unless the capture is filling it or a job queued or in flight has M above its index, the code RAM sleeps unless a job reads it or an APB access needs it, and the transform, spectrum and row-buffer RAMs sleep unless a job is queued or running. ``POWER_FORCE`` keeps enables and RAMs on for debug.
+Each SRAM's sleep input is raised between jobs: a snapshot bank's unless the capture is filling it or a job queued or in flight has M above its index, the code RAM's unless a job reads it or an APB access needs it, and those of the transform, spectrum and row-buffer RAMs unless a job is queued or running. An access to a RAM waits until its wake-up delay has passed after the input falls. The sleep input ends at the RAM wrapper, where a memory with a sleep or retention pin is connected. The ASAP7 fakeram macros of both builds have no such pin, so in this PDK the memories themselves never sleep. ``POWER_FORCE`` keeps enables on and sleep inputs low for debug.
 
 A reset must reach every gated unit, so each domain's reset forces that domain's clock enables on. The two halves of the capture are also clocked while either domain's reset is active, because each holds its half of the crossing in reset for the other domain.

@@ -373,7 +373,7 @@ Operands are held steady while a unit is idle. The resampler keeps its samples a
 
 The capture gates its own halves. The front-end half clocks its packing and FIFO writes only while a capture is writing. The core half keeps the handshake, flags and the write-pointer synchronizer on the free clock and clocks the FIFO reads and bank writes in bursts, from a FIFO level of 24 words or when every remaining word of the capture is in the FIFO. Both halves are also clocked while either domain's reset holds the crossing.
 
-A RAM sleeps when none of its users needs it. The controller keeps a FIFO of the pushed jobs' M values and, per bank, a count of the jobs queued or in flight that need it. A snapshot bank is awake while the capture is filling it, a pending job needs it or a request waits for it. The code RAM is awake while a job is queued or running or an APB access needs it. The lane RAMs are awake while a job is queued or running, and spectrum banks above the largest pending M sleep. A job starts only when every lane reports ``awake``, because the transform takes its first frame without back-pressure. Each RAM wrapper counts its wake-up time in edges of its unit's gated clock, so the controller clocks the lane units for ``WAKE_CYCLES`` edges after every change of their sleep inputs. A core reset sets those inputs and can be shorter than the wake-up time, so the count starts in reset and runs on after the release.
+A RAM's sleep input is raised when none of its users needs it. The controller keeps a FIFO of the pushed jobs' M values and, per bank, a count of the jobs queued or in flight that need it. A snapshot bank is awake while the capture is filling it, a pending job needs it or a request waits for it. The code RAM is awake while a job is queued or running or an APB access needs it. The lane RAMs are awake while a job is queued or running, and spectrum banks above the largest pending M sleep. A job starts only when every lane reports ``awake``, because the transform takes its first frame without back-pressure. Each RAM wrapper counts its wake-up time in edges of its unit's gated clock, so the controller clocks the lane units for ``WAKE_CYCLES`` edges after every change of their sleep inputs. A core reset sets those inputs and can be shorter than the wake-up time, so the count starts in reset and runs on after the release.
 
 Memories
 --------
@@ -410,7 +410,7 @@ Memories
      - 2 sets
      - 1,024, 512 and 256 words as double-width single-port RAMs, the rest in flops
 
-Every RAM sits behind ``sacq_ram_sp``, which keeps arrays of up to 4,096 bits in flops, maps larger ones onto the ASAP7 fakeram macros, registers the read data (read latency 2), and has a retention sleep input with a wake-up delay. A single macro takes the held inputs as they are. Where the array is tiled, the inputs of a tile are forced to zero while the held address selects another tile.
+Every RAM sits behind ``sacq_ram_sp``, which keeps arrays of up to 4,096 bits in flops, maps larger ones onto the ASAP7 fakeram macros, registers the read data (read latency 2), and has a sleep input with a wake-up delay. The input drives only the delay's shift register, because the ASAP7 fakeram macros have no sleep, retention or power-down pin, and it is where a memory with such a pin is connected. A single macro takes the held inputs as they are. Where the array is tiled, the inputs of a tile are forced to zero while the held address selects another tile.
 
 The spectrum unit, the row buffer, the bank arbiter and the code RAM reach each of their RAMs through ``sacq_ram_access``, which holds the access registers in front of one ``sacq_ram_sp``. The user presents an access with ``access``, ``write``, ``addr`` and ``wdata``, and the registers apply it to the RAM in the next cycle, so read data returns three cycles after the access was presented. The RAM enable follows ``access`` and is cleared while ``clear`` is high. The write enable and the address load only with an access, and the write data only with a write. These three registers have no reset, so the RAM pins hold between accesses and through a reset, and an access presented in the cycle before ``clear`` rises still completes. ``clear`` does not stop a load, so every user keeps ``access`` low while its own ``clear`` is high. The transform delay lines drive their RAMs directly, because they hold the inputs of the last access without a register stage.
 

@@ -712,7 +712,7 @@ Two conditions cannot happen in a correct design and are covered by bound assert
 Power
 -----
 
-A channel's clock runs only while it is not idle or is being started, and the loop engine's clock only while it holds a request or a result. The state RAM sleeps while no channel is busy and the engine is idle, and the engine waits for it to wake. Each domain's reset forces its clock gates on, so every gated unit sees the synchronous reset. The inputs of an idle unit hold still. ``POWER_FORCE`` and ``test_en`` keep gates open.
+A channel's clock runs only while it is not idle or is being started, and the loop engine's clock only while it holds a request or a result. The state RAM's sleep input is raised while no channel is busy and the engine is idle, and the engine waits for the RAM's wake-up delay after it falls. The ASAP7 fakeram macro of the state RAM has no sleep or retention pin, so in this PDK the input reaches no memory pin and the RAM itself never sleeps. Each domain's reset forces its clock gates on, so every gated unit sees the synchronous reset. The inputs of an idle unit hold still. ``POWER_FORCE`` and ``test_en`` keep gates open.
 
 Targets
 -------
