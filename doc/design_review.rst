@@ -301,3 +301,47 @@ The lock detector, the C/N0 estimator and the pull-in FLL were changed after the
      - low
      - Only starts with data bits take the wide range.
      - ``model_trk_unit``
+
+Loss in track
+-------------
+
+The weak tests that report the loss of a channel in track before bit sync and without data bits were reviewed in the same way before their RTL was written. The reviewer worked the cases with a floating-point model of one channel's prompts and its PLL, with the 2-bit and 3-bit losses taken as 0.8 dB and with bit sync not modelled, so the figures below are that model's. LT-01 and LT-02 were found in the first form of the change, which tested a 10-period block with ``3 |IB| < AB`` after the choice of the half-turned sums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LT-01
+     - A channel with data bits in track before bit sync, signal removed at 35 or 45 dB-Hz. Noise makes only 41% of the 10-period blocks weak, so ``bad`` drops out between them and about 9% of the losses are reported after 200 ms (worst about 500 ms).
+     - high
+     - The test takes the extremes of the block's in-phase prefix sums, which find the one bit edge wherever it falls, and is weak when ``3 M < 2 AB``. Noise makes 58% of the blocks weak.
+     - ``make tracking`` (loss before bit sync), ``trk_loss_short``
+   * - LT-02
+     - The same channel at 30 dB-Hz with its bit edge after the second or third period of a block. The half-turned sums keep 0.6 of the amplitude, so 5.6% of the blocks that hold a bit change are weak and the channel can be lost.
+     - medium
+     - With the prefix extremes the false rate is about 1.2% of blocks wherever the edge falls.
+     - ``make tracking`` (hold at 30 dB-Hz)
+   * - LT-03
+     - A channel without data bits at 30 to 33 dB-Hz in track. The ratio of its summed in-phase and quadrature magnitudes lies near the 1.5 of the window test, so a third of the windows are weak and the channel is lost.
+     - high
+     - None in the rule. Such a channel reaches track only at higher C/N0, because its 1 ms blocks hold the lock filter above ``LOCK_THRESHOLD``, and the limit is listed among the known issues.
+     - ``make tracking`` (loss without data bits at 35 and 45 dB-Hz)
+   * - LT-04
+     - A channel without data bits at ``m = 4``. The text made every dump before bit sync copy the block sums into ``IH`` and ``QH``, which then also hold the window sums, and three readings of the order gave three designs.
+     - high
+     - Only a channel with data bits that the dump finds not synchronized copies the block sums, and a channel without data bits never does.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - LT-05
+     - A dump that closes a 10-period block at ``m = 9`` and synchronizes the channel. "The channel is synchronized" could be read after the dump's bit sync step, which selects the whole-bit test for a 10-period block.
+     - medium
+     - Each weak test names the channel as the dump finds it.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - LT-06
+     - The width of ``IH`` and ``QH`` was not given, and their window sums reach 982,140, so a 20-bit field wraps on a strong input.
+     - medium
+     - ``IH`` and ``QH`` are 23-bit signed and ``IMAX`` and ``IMIN`` 21-bit signed.
+     - ``trk_loop_unit``
