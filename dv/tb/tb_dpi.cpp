@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -48,7 +49,12 @@ enum StepKind {
   kStepStarted,
   kStepRank,
   kStepCandidates,
-  kStepSecond
+  kStepSecond,
+  kStepWait,
+  kStepPhase,
+  kStepWindow,
+  kStepSat,
+  kStepSatFlags
 };
 
 struct Step {
@@ -84,6 +90,7 @@ Case the_case;
 bool case_loaded = false;
 std::vector<uint8_t> stream;
 bool stream_ready = false;
+std::vector<sacq::SignalTruth> stream_truth;
 int lead = 1;
 int build_banks = 4;
 int build_lanes = 1;
@@ -103,6 +110,7 @@ Trial trial;
 std::vector<sacq::RamWord> captured;
 int capture_count = 0;
 std::map<int, std::shared_ptr<Snapshot>> snapshots;
+std::map<int, int> snapshot_offsets;
 std::vector<TbJob> jobs;
 
 long long option(const std::string& key, long long fallback) {
@@ -273,6 +281,27 @@ bool parse_line(const std::string& line, std::string& error) {
       return false;
     }
     step.arg[0] = static_cast<int>(count);
+  } else if (head == "wait" || head == "phase" || head == "sat") {
+    step.kind = head == "wait" ? kStepWait : head == "phase" ? kStepPhase : kStepSat;
+    std::string text;
+    long long value;
+    if (!(words >> text) || !parse_int(text, value)) {
+      error = head + " N";
+      return false;
+    }
+    step.arg[0] = static_cast<int>(value);
+  } else if (head == "window") {
+    step.kind = kStepWindow;
+    std::string low, high;
+    long long first, last;
+    if (!(words >> low >> high) || !parse_int(low, first) || !parse_int(high, last) || first > last) {
+      error = "window LOW HIGH";
+      return false;
+    }
+    step.arg[0] = static_cast<int>(first);
+    step.arg[1] = static_cast<int>(last);
+  } else if (head == "sat_flags") {
+    step.kind = kStepSatFlags;
   } else if (head == "port") {
     step.kind = kStepPort;
     if (!parse_fields(words, {"enable"}, step, error)) return false;
@@ -321,6 +350,7 @@ void make_stream() {
   }
   std::vector<sacq::SignalTruth> truth;
   stream = sacq::generate(config, shifted, static_cast<uint64_t>(option("seed", 1)), &truth);
+  stream_truth = truth;
   for (const sacq::SignalTruth& t : truth) {
     sacq::SignalTruth relative = t;
     relative.code_delay -= lead;
@@ -551,6 +581,7 @@ void tb_snapshot_place(int offset, int banks) {
   snapshot->filled_banks = banks;
   snapshot->capture_ended = true;
   snapshots[capture_count] = snapshot;
+  snapshot_offsets[capture_count] = offset;
   std::printf("tb: snapshot of capture %d is stream samples %d to %zu\n", capture_count, offset,
               offset + snapshot->samples.size() - 1);
 }
@@ -772,6 +803,33 @@ int tb_job_candidate(int id, int rank, int* slot, int* m, int* start, int* doppl
   *tap = fine.tap;
   *row = fine.row;
   return 0;
+}
+
+// samples from the job's snapshot start to the next code epoch of the case signal with the job's PRN, or -1
+// without exactly one such signal
+double tb_job_true_phase(int id) {
+  TbJob* job = find_job(id);
+  if (!job) return -1.0;
+  auto offset = snapshot_offsets.find(job->capture);
+  if (offset == snapshot_offsets.end()) return -1.0;
+  const sacq::SignalTruth* match = nullptr;
+  for (const sacq::SignalTruth& truth : stream_truth) {
+    if (truth.prn != static_cast<int>(job->job.prn)) continue;
+    if (match) return -1.0;
+    match = &truth;
+  }
+  if (!match) return -1.0;
+  const double period = kSamplesPerMs / (1.0 + match->doppler / sacq::kCarrierFrequency);
+  double phase = std::fmod(match->code_delay - offset->second, period);
+  if (phase < 0.0) phase += period;
+  return phase;
+}
+
+// the winning fine tap's s0 + j before the reduction, or -1 without a fine step
+int tb_job_fine_window(int id) {
+  TbJob* job = find_job(id);
+  if (!job || job->capture_error || !compute(*job) || job->trace.fines.empty()) return -1;
+  return job->trace.fine.start + job->trace.fine.tap;
 }
 
 int tb_job_sat_flags(int id) {

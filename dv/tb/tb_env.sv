@@ -507,6 +507,7 @@ package tb_env_pkg;
       job = port_queue.pop_front();
       void'(tb_job_record(job, w0, w1, w2, w3));
       hits_checked++;
+      check_phase(job, int'(vif.res_code_phase), 2, "result port hit");
       check(record_kind(w0
             ) == int'(KIND_HIT) && vif.res_prn == w0[7:0] && vif.res_seq == w0[31:24] &&
                 vif.res_code_phase == w1[13:0] && vif.res_doppler == w1[31:16] &&
@@ -535,6 +536,27 @@ package tb_env_pkg;
             w3,
             start_count
             ));
+    endfunction
+
+    // signal code phases of some jobs, and where they were checked (bit 0 record, bit 1 port hit)
+    real phase_truth[int];
+    int phase_tolerance[int];
+    int phase_seen[int];
+
+    function real phase_distance(int phase, real truth);
+      real distance;
+      distance = real'(phase) - truth;
+      while (distance < 0.0) distance += real'(SAMPLES_PER_MS);
+      while (distance >= real'(SAMPLES_PER_MS)) distance -= real'(SAMPLES_PER_MS);
+      return distance > real'(SAMPLES_PER_MS) / 2.0 ? real'(SAMPLES_PER_MS) - distance : distance;
+    endfunction
+
+    function void check_phase(int job, int phase, int seen, string where);
+      if (!phase_truth.exists(job)) return;
+      phase_seen[job] |= seen;
+      check(phase_distance(phase, phase_truth[job]) <= phase_tolerance[job], $sformatf(
+            "%s of job %0d: code phase %0d, the signal's %.2f, more than %0d samples apart",
+            where, job, phase, phase_truth[job], phase_tolerance[job]));
     endfunction
 
     // result records through the FIFO; with an abort, a job not yet retired may give an aborted record
@@ -598,6 +620,7 @@ package tb_env_pkg;
              e0[31:24]
              ));
       if (record_kind(e0) != int'(KIND_HIT)) port_forget(job);
+      check_phase(job, int'(w1[REC_CODE_PHASE_LSB+:REC_CODE_PHASE_W]), 1, "record");
       if ({w0, w1, w2, w3, w4} != {e0, e1, e2, e3, e4}) begin
         fail($sformatf(
              "record of job %0d: %08h %08h %08h %08h %08h, model %08h %08h %08h %08h %08h",

@@ -174,6 +174,8 @@ package tb_pkg;
   );
   import "DPI-C" function int unsigned tb_job_record_word4(input int job);
   import "DPI-C" function int tb_job_sat_flags(input int job);
+  import "DPI-C" function real tb_job_true_phase(input int job);
+  import "DPI-C" function int tb_job_fine_window(input int job);
   import "DPI-C" function int tb_job_record_fields(
     input int job,
     output int unsigned word0
@@ -206,6 +208,11 @@ package tb_pkg;
   localparam int STEP_RANK = 9;
   localparam int STEP_CANDIDATES = 10;
   localparam int STEP_SECOND = 11;
+  localparam int STEP_WAIT = 12;
+  localparam int STEP_PHASE = 13;
+  localparam int STEP_WINDOW = 14;
+  localparam int STEP_SAT = 15;
+  localparam int STEP_SAT_FLAGS = 16;
 
   // capture modes: the front end at 16.368 MHz, the front end at a fast rate, or the fast front end
   // followed by the snapshot written by backdoor

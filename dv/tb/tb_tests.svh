@@ -200,8 +200,65 @@ task run_step(input int index);
     check(tb_job_candidates(case_jobs[case_jobs.size()-1]) == arg[0], $sformatf(
           "the model verifies %0d candidates of case job %0d, the case needs %0d",
           tb_job_candidates(case_jobs[case_jobs.size()-1]), case_jobs[case_jobs.size()-1], arg[0]));
+    STEP_WAIT: clocks(arg[0]);
+    STEP_PHASE: expect_phase(case_jobs[case_jobs.size()-1], arg[0]);
+    STEP_WINDOW: expect_window(case_jobs[case_jobs.size()-1], arg[0], arg[1]);
+    STEP_SAT: expect_sat(case_jobs[case_jobs.size()-1], arg[0]);
+    STEP_SAT_FLAGS: check_sat_flags();
     default: fail($sformatf("case step %0d has no meaning (%0d)", index, kind));
   endcase
+endtask
+
+// the model's record is a hit near the signal's code phase, and the design's record and port hit
+// must be as near when they come
+task expect_phase(input int job, input int tolerance);
+  int unsigned w0, w1, w2, w3;
+  int phase;
+  real truth;
+  truth = tb_job_true_phase(job);
+  void'(tb_job_record(job, w0, w1, w2, w3));
+  phase = int'(w1[REC_CODE_PHASE_LSB+:REC_CODE_PHASE_W]);
+  check(truth >= 0.0 && record_kind(w0) == int'(KIND_HIT) && !w0[17] &&
+          phase_distance(phase, truth) <= tolerance,
+        $sformatf({"case job %0d: the model's record %08h %08h, the signal's code phase %.2f, ",
+                   "the test needs a hit within %0d samples"}, job, w0, w1, truth, tolerance));
+  phase_truth[job] = truth;
+  phase_tolerance[job] = tolerance;
+  phase_seen[job] = 0;
+endtask
+
+// the model's winning tap has s0 + j, before the reduction to a code period, in a range
+task expect_window(input int job, input int low, input int high);
+  int window;
+  window = tb_job_fine_window(job);
+  check(window >= low && window <= high, $sformatf(
+        "case job %0d: the model's fine peak is at s0 + j = %0d, the test needs %0d to %0d",
+        job, window, low, high));
+endtask
+
+// the model's saturation flags of a job, so that the case saturates where it should
+task expect_sat(input int job, input int flags);
+  int seen;
+  seen = tb_job_sat_flags(job);
+  check(seen == flags, $sformatf(
+        "case job %0d: the model's saturation flags 0x%02h, the test needs 0x%02h", job, seen, flags));
+endtask
+
+// after a drain, SAT_FLAGS holds the flags of the jobs since the last check, and is then cleared
+int sat_first = 0;
+int sat_seen = 0;
+
+task check_sat_flags();
+  int expected;
+  expected = 0;
+  check(record_queue.size() == 0, $sformatf(
+        "sat_flags with %0d records outstanding", record_queue.size()));
+  for (int i = sat_first; i < case_jobs.size(); i++) expected |= tb_job_sat_flags(case_jobs[i]);
+  apb_expect(REG_SAT_FLAGS, expected);
+  sat_seen |= expected;
+  apb_write(REG_SAT_FLAGS, 32'h3f);
+  apb_expect(REG_SAT_FLAGS, 0);
+  sat_first = case_jobs.size();
 endtask
 
 // every record so far, then idle; the capture in flight ends first
@@ -228,13 +285,19 @@ task test_case();
   drain_all();
 
   sat_expected = 0;
-  foreach (case_jobs[i]) sat_expected |= tb_job_sat_flags(case_jobs[i]);
+  for (int i = sat_first; i < case_jobs.size(); i++) sat_expected |= tb_job_sat_flags(case_jobs[i]);
   apb_expect(REG_SAT_FLAGS, sat_expected);
   apb_expect(REG_ERROR_FLAGS, 0);
   apb_read(REG_IRQ_STATUS, data);
-  check(
-      data[0] && data[1] && data[2] && !data[3] && !data[4] && !data[5] && data[6] == (sat_expected != 0),
-      $sformatf("IRQ_STATUS 0x%02h at the end, SAT_FLAGS expected 0x%02h", data, sat_expected));
+  check(data[0] && data[1] && data[2] && !data[3] && !data[4] && !data[5] &&
+          data[6] == ((sat_expected | sat_seen) != 0),
+        $sformatf("IRQ_STATUS 0x%02h at the end, SAT_FLAGS expected 0x%02h (0x%02h before)", data,
+                  sat_expected, sat_seen));
+  foreach (phase_seen[job])
+    check(phase_seen[job] == 3, $sformatf(
+          "case job %0d: its code phase was checked at %s", job,
+          phase_seen[job] == 0 ? "neither the record nor the port" :
+          phase_seen[job] == 1 ? "the record only" : "the port only"));
   check_irq();
   len = capture_len;
   apb_expect(REG_STATUS, {16'((1 << len) - 1), 16'h0012});
