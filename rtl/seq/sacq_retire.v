@@ -89,7 +89,8 @@ module sacq_retire (
   localparam [NOISE_EXPONENT_W-1:0] SHIFT_LIMIT_VALUE = SHIFT_LIMIT[NOISE_EXPONENT_W-1:0];
   localparam [FINE_SUM_W-1:0] NOISE_MAX = {FINE_SUM_W{1'b1}};
   localparam [FIGURE_W-1:0] FIGURE_MAX = {FIGURE_W{1'b1}};
-  localparam [CODE_PHASE_SAMPLE_W-1:0] PHASE_WRAP = SAMPLES_PER_MS[CODE_PHASE_SAMPLE_W-1:0];
+  localparam integer PHASE_SUM_W = CODE_PHASE_SAMPLE_W + 1;
+  localparam [PHASE_SUM_W-1:0] PHASE_WRAP = SAMPLES_PER_MS[PHASE_SUM_W-1:0];
   localparam [FINE_TAP_W-1:0] CENTER_TAP = FINE_HALF_WINDOW[FINE_TAP_W-1:0];
   localparam [FINE_ROW_W-1:0] CENTER_ROW = 2'd1;
   localparam integer FLUSH_LAST_COUNT = FLUSH_CYCLES - 1;
@@ -467,10 +468,15 @@ module sacq_retire (
   end
 
   // record forming
-  wire [CODE_PHASE_SAMPLE_W-1:0] phase_sum = fine_start_reg +
-      {{(CODE_PHASE_SAMPLE_W - FINE_TAP_W) {1'b0}}, fine_tap_reg};
-  wire [CODE_PHASE_SAMPLE_W-1:0] fine_phase = (phase_sum >= PHASE_WRAP) ? phase_sum - PHASE_WRAP :
+  // The sum s0 + j reaches 16,401, so it takes one bit more than the phase
+  // field, and one subtraction reduces it.
+  wire [PHASE_SUM_W-1:0] phase_sum = {1'b0, fine_start_reg} +
+      {{(PHASE_SUM_W - FINE_TAP_W) {1'b0}}, fine_tap_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PHASE_SUM_W-1:0] phase_reduced = (phase_sum >= PHASE_WRAP) ? phase_sum - PHASE_WRAP :
       phase_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CODE_PHASE_SAMPLE_W-1:0] fine_phase = phase_reduced[CODE_PHASE_SAMPLE_W-1:0];
   wire [DOPPLER_W-1:0] fine_doppler = fine_center_reg +
       {{(DOPPLER_W - FINE_ROW_W) {1'b0}}, fine_row_reg} - 1'b1;
   wire peak_clip = |fine_peak_reg[FINE_SUM_W-1:FIGURE_W];
