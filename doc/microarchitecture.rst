@@ -96,7 +96,7 @@ The front-end sample pin is outside the rule, because the front end drives a new
 Frame issue
 -----------
 
-Producers (the resampler for code and forward frames, the spectrum unit for inverse frames) drive the transform input through a multiplexer selected by the producer's valid, because exactly one producer is active per lane at a time. In cycles without a valid sample the lane repeats its last sample, so the transform input holds between frames. A producer raises ``ready`` when it can deliver a whole frame without a gap. After a start pulse in cycle ``t``, it drives the frame in cycles ``t + LAT`` to ``t + LAT + 2,047``, with ``LAT = RESAMPLER_LATENCY`` or ``SPECTRUM_LATENCY``. The sequencer starts the next frame so that its first sample follows the previous frame's last sample, which keeps the transform busy in every cycle across rows and jobs. Every start carries the frame's descriptor (``TAG_*`` fields), its inverse flag and its 11-bit schedule, and the producer puts them out with the frame's first sample.
+Producers (the resampler for code and forward frames, the spectrum unit for inverse frames) drive the transform input through a multiplexer selected by the producer's valid, because exactly one producer is active per lane at a time. In cycles without a valid sample the lane repeats its last sample, so the transform input holds between frames. A producer raises ``ready`` when it can deliver a whole frame without a gap. After a start pulse in cycle ``t``, it drives the frame in cycles ``t + LAT`` to ``t + LAT + 2,047``, with ``LAT = RESAMPLER_LATENCY`` or ``SPECTRUM_LATENCY``. The sequencer starts the next frame so that its first sample follows the previous frame's last sample, which keeps the transform busy in every cycle across rows and jobs. Every start carries the frame's descriptor (``TAG_*`` fields), its inverse flag and its 11-bit schedule, which the producer loads into its output register with the frame's first sample and holds there through its last.
 
 The frame order of a job is, per lane:
 

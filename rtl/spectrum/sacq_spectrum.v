@@ -642,6 +642,11 @@ module sacq_spectrum #(
   wire frame_sat_next = (!sum_first_reg && frame_sat_reg) || sample_sat;
   wire descriptor_live = sum_valid_reg && sum_first_reg;
 
+  // The output register holds the descriptor itself, because the next start
+  // reloads tag_reg while this frame's last samples are still on their way.
+  wire [TAG_W-1:0] out_tag_next = sum_first_reg ? tag_reg : out_tag_reg;
+  wire [SCHEDULE_W-1:0] out_schedule_next = sum_first_reg ? schedule_reg : out_schedule_reg;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       out_valid_reg    <= 1'b0;
@@ -660,9 +665,9 @@ module sacq_spectrum #(
       out_last_reg     <= sum_valid_reg && sum_last_reg;
       out_re_reg       <= sum_valid_reg ? limited_re : {DATA_W{1'b0}};
       out_im_reg       <= sum_valid_reg ? limited_im : {DATA_W{1'b0}};
-      out_tag_reg      <= descriptor_live ? tag_reg : {TAG_W{1'b0}};
-      out_inverse_reg  <= descriptor_live;
-      out_schedule_reg <= descriptor_live ? schedule_reg : {SCHEDULE_W{1'b0}};
+      out_tag_reg      <= sum_valid_reg ? out_tag_next : {TAG_W{1'b0}};
+      out_inverse_reg  <= sum_valid_reg;
+      out_schedule_reg <= sum_valid_reg ? out_schedule_next : {SCHEDULE_W{1'b0}};
       out_sat_reg      <= sum_valid_reg && sum_last_reg && frame_sat_next;
       if (sum_valid_reg) begin
         frame_sat_reg <= frame_sat_next;

@@ -170,12 +170,16 @@ module sacq_spectrum_checker (
   else $error("sample outputs not zero outside a frame");
 
   a_inverse_mark :
-  assert property (m_inverse == m_first)
-  else $error("m_inverse not on the first sample");
+  assert property (m_inverse == m_valid)
+  else $error("m_inverse not on every sample of a frame");
 
   a_descriptor_zero :
-  assert property (!m_first |-> ({m_tag, m_schedule} == '0))
-  else $error("descriptor outputs not zero outside the first sample");
+  assert property (!m_valid |-> ({m_tag, m_schedule} == '0))
+  else $error("descriptor outputs not zero outside a frame");
+
+  a_descriptor_stable :
+  assert property (m_valid && !m_first |-> $stable({m_tag, m_schedule}))
+  else $error("descriptor changed inside a frame");
 
   a_sat_last :
   assert property (m_sat |-> m_last)
