@@ -54,7 +54,8 @@ enum StepKind {
   kStepPhase,
   kStepWindow,
   kStepSat,
-  kStepSatFlags
+  kStepSatFlags,
+  kStepCoarse
 };
 
 struct Step {
@@ -300,8 +301,8 @@ bool parse_line(const std::string& line, std::string& error) {
     }
     step.arg[0] = static_cast<int>(first);
     step.arg[1] = static_cast<int>(last);
-  } else if (head == "sat_flags") {
-    step.kind = kStepSatFlags;
+  } else if (head == "sat_flags" || head == "coarse") {
+    step.kind = head == "coarse" ? kStepCoarse : kStepSatFlags;
   } else if (head == "port") {
     step.kind = kStepPort;
     if (!parse_fields(words, {"enable"}, step, error)) return false;

@@ -213,6 +213,7 @@ package tb_pkg;
   localparam int STEP_WINDOW = 14;
   localparam int STEP_SAT = 15;
   localparam int STEP_SAT_FLAGS = 16;
+  localparam int STEP_COARSE = 17;
 
   // capture modes: the front end at 16.368 MHz, the front end at a fast rate, or the fast front end
   // followed by the snapshot written by backdoor

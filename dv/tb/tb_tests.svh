@@ -205,12 +205,13 @@ task run_step(input int index);
     STEP_WINDOW: expect_window(case_jobs[case_jobs.size()-1], arg[0], arg[1]);
     STEP_SAT: expect_sat(case_jobs[case_jobs.size()-1], arg[0]);
     STEP_SAT_FLAGS: check_sat_flags();
+    STEP_COARSE: expect_coarse(case_jobs[case_jobs.size()-1]);
     default: fail($sformatf("case step %0d has no meaning (%0d)", index, kind));
   endcase
 endtask
 
-// the model's record is a hit near the signal's code phase, and the design's record and port hit
-// must be as near when they come
+// the model's record is a hit or a miss near the signal's code phase, and the design's record and
+// port hit must be as near when they come
 task expect_phase(input int job, input int tolerance);
   int unsigned w0, w1, w2, w3;
   int phase;
@@ -218,13 +219,21 @@ task expect_phase(input int job, input int tolerance);
   truth = tb_job_true_phase(job);
   void'(tb_job_record(job, w0, w1, w2, w3));
   phase = int'(w1[REC_CODE_PHASE_LSB+:REC_CODE_PHASE_W]);
-  check(truth >= 0.0 && record_kind(w0) == int'(KIND_HIT) && !w0[17] &&
-          phase_distance(phase, truth) <= tolerance,
+  check(truth >= 0.0 && record_kind(w0) <= int'(KIND_MISS) && phase_distance(phase, truth) <= tolerance,
         $sformatf({"case job %0d: the model's record %08h %08h, the signal's code phase %.2f, ",
-                   "the test needs a hit within %0d samples"}, job, w0, w1, truth, tolerance));
+                   "the test needs a hit or a miss within %0d samples"}, job, w0, w1, truth, tolerance));
   phase_truth[job] = truth;
   phase_tolerance[job] = tolerance;
-  phase_seen[job] = 0;
+  // a miss is never offered at the port
+  phase_seen[job] = record_kind(w0) == int'(KIND_HIT) ? 0 : 2;
+endtask
+
+// the model's record is a miss of the coarse screen
+task expect_coarse(input int job);
+  int unsigned w0, w1, w2, w3;
+  void'(tb_job_record(job, w0, w1, w2, w3));
+  check(record_kind(w0) == int'(KIND_MISS) && w0[17], $sformatf(
+        "case job %0d: the model's record %08h, the test needs a miss of the coarse screen", job, w0));
 endtask
 
 // the model's winning tap has s0 + j, before the reduction to a code period, in a range
