@@ -164,3 +164,134 @@ task test_doppler_limits();
   rd(REG_STATUS, data);
   check(data[11:0] == 0, $sformatf("STATUS 0x%08h after the stops", data));
 endtask
+
+// a quarter period after a rising edge of fe_clk, at count or later. An access started there meets
+// clk at the same phase every time, so its crossing delay repeats.
+task fe_phase_at(longint count);
+  @(posedge vif.fe_clk);
+  #(FE_PERIOD / 4);
+  while (fe_count < count) begin
+    @(posedge vif.fe_clk);
+    #(FE_PERIOD / 4);
+  end
+endtask
+
+// stop of a channel that acts at count target. The crossing delay is measured just before with a
+// stop of an idle channel, which has no effect.
+task stop_at(input int channel, input int idle_channel, input longint target, output longint acted);
+  longint issue;
+  longint delay;
+  fe_phase_at(fe_count + 2);
+  issue = fe_count;
+  wr(REG_CH_CMD, cmd_stop(idle_channel));
+  delay = last_cmd_count + 1 - issue;
+  check(target - delay > fe_count + 2, $sformatf(
+        "stop at count %0d: the crossing takes %0d samples and the count is already %0d", target, delay, fe_count));
+  fe_phase_at(target - delay);
+  wr(REG_CH_CMD, cmd_stop(channel));
+  acted = last_cmd_count + 1;
+endtask
+
+// a stop of a channel in track one sample before, at or one sample after the commit sample of its
+// next dump (offset -1, 0, 1), then every register of the channel while it stops and once idle
+task stop_near_commit(int channel, int offset);
+  longint epoch;
+  longint last_epoch;
+  longint target;
+  longint acted;
+  int carrier;
+  int code;
+  logic [31:0] carrier_before;
+  logic [31:0] code_before;
+  logic [31:0] data;
+  logic [31:0] end_high;
+  logic [31:0] expected_carrier;
+  logic [31:0] expected_code;
+
+  // the dump whose commit the stop meets, and the steps committed before it
+  last_epoch = tb_trk_last_dump(channel, carrier, code);
+  epoch = last_epoch;
+  while (epoch == last_epoch) begin
+    @(negedge vif.fe_clk);
+    epoch = tb_trk_last_dump(channel, carrier, code);
+  end
+  target = epoch + UPDATE_LAG + offset;
+  ch_read(channel, CH_CARRIER, carrier_before);
+  ch_read(channel, CH_CODE, code_before);
+  check(32'(carrier) != carrier_before || 32'(code) != code_before, $sformatf(
+        "channel %0d: the dump of epoch %0d keeps the steps 0x%08h and 0x%08h, so its commit cannot be told apart",
+        channel, epoch, carrier_before, code_before));
+
+  stop_at(channel, CHANNELS - 1, target, acted);
+  check(acted == target, $sformatf("channel %0d: stop acted at count %0d, aimed at %0d (epoch %0d + %0d)", channel,
+        acted, target, epoch, UPDATE_LAG + offset));
+  ch_read(channel, CH_END_LO, data);
+  ch_read(channel, CH_END_HI, end_high);
+  check({end_high, data} == 64'(target), $sformatf("channel %0d: CH_END %0d after a stop aimed at count %0d",
+        channel, {end_high, data}, target));
+
+  // a stop after the commit sample keeps that commit's steps, any earlier one the steps before it
+  expected_carrier = offset > 0 ? 32'(carrier) : carrier_before;
+  expected_code = offset > 0 ? 32'(code) : code_before;
+  ch_read(channel, CH_STATUS, data);
+  check(data[CH_STOPPING] && data[STATE_LSB+:STATE_W] == STATE_IDLE, $sformatf(
+        "channel %0d: CH_STATUS 0x%08h after the stop", channel, data));
+  ch_read(channel, CH_CARRIER, data);
+  check(data == expected_carrier, $sformatf(
+        "channel %0d: CH_CARRIER 0x%08h while stopping at commit sample %0s, expected 0x%08h (before 0x%08h, dump result 0x%08h)",
+        channel, data, offset == 0 ? "+0" : offset > 0 ? "+1" : "-1", expected_carrier, carrier_before, carrier));
+  ch_read(channel, CH_CODE, data);
+  check(data == expected_code, $sformatf(
+        "channel %0d: CH_CODE 0x%08h while stopping at commit sample %0s, expected 0x%08h (before 0x%08h, dump result 0x%08h)",
+        channel, data, offset == 0 ? "+0" : offset > 0 ? "+1" : "-1", expected_code, code_before, code));
+  read_all_channel(channel);
+  rd(REG_STATUS, data);
+  check(data[channel], $sformatf("STATUS 0x%08h while channel %0d stops", data, channel));
+  $display("tb_trk: stop_commit: channel %0d stopped at count %0d, epoch %0d + %0d, steps 0x%08h 0x%08h before, 0x%08h 0x%08h of the dump",
+           channel, acted, epoch, acted - epoch, carrier_before, code_before, carrier, code);
+
+  wait_count(target + UPDATE_LAG + 20);
+  read_all_channel(channel);
+  rd(REG_STATUS, data);
+  check(!data[channel], $sformatf("STATUS 0x%08h after channel %0d stopped", data, channel));
+endtask
+
+// three channels on one 52 dB-Hz signal with the reset loop settings, stopped in track at the
+// commit sample of a dump and one sample either side; the channel stopped at the commit sample
+// is started again and must follow the model from pull-in
+task test_stop_commit();
+  longint start_sample;
+  longint reached;
+  int code_frac;
+  int carrier;
+  int offsets[3] = '{0, -1, 1};
+  logic [31:0] data;
+  power_on();
+  wr(REG_IRQ_ENABLE, IRQ_ALL);
+  read_globals();
+  start_sample = tb_trk_start_truth(0, fe_count + START_MARGIN + 2000, code_frac, carrier, if_step);
+  for (int c = 0; c < 3; c++) sw_start_values(c, tb_trk_g2(satellite_prn[0]), start_sample, code_frac, carrier);
+  for (int c = 0; c < 3; c++) wait_state(c, STATE_TRACK, 800, "lock", reached);
+  foreach (offsets[i]) begin
+    stop_near_commit(i, offsets[i]);
+    fe_cycles(rnd_range(2 * MS, 5 * MS));
+  end
+
+  start_sample = tb_trk_start_truth(0, fe_count + START_MARGIN + 2000, code_frac, carrier, if_step);
+  sw_start_values(0, tb_trk_g2(satellite_prn[0]), start_sample, code_frac, carrier);
+  wait_count(start_sample + 2);
+  ch_read(0, CH_STATUS, data);
+  check(data[STATE_LSB+:STATE_W] == STATE_PULL_IN, $sformatf("CH_STATUS 0x%08h of channel 0 after its new start",
+        data));
+  for (int i = 0; i < 6; i++) begin
+    read_all_channel(0);
+    fe_cycles(5 * MS);
+  end
+  wr(REG_CTRL, 32'h1);
+  read_all_channel(0);
+  wr(REG_CH_CMD, cmd_stop(0));
+  fe_cycles(UPDATE_LAG + 50);
+  rd(REG_STATUS, data);
+  check(data[11:0] == 0, $sformatf("STATUS 0x%08h after the stops", data));
+  read_globals();
+endtask

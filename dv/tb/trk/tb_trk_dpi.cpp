@@ -71,6 +71,11 @@ struct Bench {
   std::deque<StartEvent> design_starts;
   std::deque<DumpEvent> unpaired_dumps;
 
+  // the model's last dump of each channel and its result
+  bool has_dump[kChannels];
+  DumpEvent last_dump[kChannels];
+  Result last_result[kChannels];
+
   // satellite of each channel for the bit truth, and the polarity found at its first bit
   int satellite_of[kChannels];
   int polarity[kChannels];
@@ -88,6 +93,7 @@ struct Bench {
       satellite_of[c] = -1;
       polarity[c] = 0;
       truth_bits[c] = 0;
+      has_dump[c] = false;
     }
   }
 };
@@ -181,6 +187,9 @@ void drain() {
       continue;
     }
     bench.channels[dump.event.channel].dumps.push_back(dump);
+    bench.has_dump[dump.event.channel] = true;
+    bench.last_dump[dump.event.channel] = dump.event;
+    bench.last_result[dump.event.channel] = dump.result;
   }
   while (!model.commits.empty()) {
     const CommitEvent& commit = model.commits.front();
@@ -329,11 +338,22 @@ void tb_trk_fe_reset() {
   bench.unpaired_dumps.clear();
   bench.design_starts.clear();
   for (ChannelState& state : bench.channels) state = ChannelState{};
+  for (bool& seen : bench.has_dump) seen = false;
   bench.commits.clear();
   bench.starts.clear();
 }
 
 void tb_trk_fe_base(long long stream_index) { bench.base = stream_index; }
+
+// epoch of the model's last dump of a channel, -1 without one, and the steps of its result
+long long tb_trk_last_dump(int channel, int* carrier, int* code) {
+  *carrier = 0;
+  *code = 0;
+  if (channel < 0 || channel >= kChannels || !bench.has_dump[channel]) return -1;
+  *carrier = static_cast<int>(bench.last_result[channel].carrier);
+  *code = static_cast<int>(bench.last_result[channel].code);
+  return static_cast<long long>(bench.last_dump[channel].epoch);
+}
 
 long long tb_trk_model_count() { return bench.model ? static_cast<long long>(bench.model->count()) : -1; }
 

@@ -23,6 +23,7 @@ function void configure(string name);
       void'(add_satellite(9, 46.0, -1250.0));
       void'(add_satellite(17, 47.0, 2000.0));
     end
+    "stop_commit": void'(add_satellite(19, 52.0, 1750.0));
     "random": begin
       for (int s = 0; s < 6; s++)
         void'(add_satellite(s == 5 ? 133 : 2 * s + 3, rnd_real(40.0, 50.0), 250.0 * rnd_range(-12, 12)));
@@ -48,6 +49,7 @@ task run_test(string name);
     "corners": test_corners();
     "doppler_limits": test_doppler_limits();
     "power": test_power();
+    "stop_commit": test_stop_commit();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
