@@ -76,6 +76,9 @@ struct Bench {
   DumpEvent last_dump[kChannels];
   Result last_result[kChannels];
 
+  // the model's busy channels before the sample of each recent count
+  std::map<uint64_t, uint32_t> busy_before;
+
   // satellite of each channel for the bit truth, and the polarity found at its first bit
   int satellite_of[kChannels];
   int polarity[kChannels];
@@ -339,6 +342,7 @@ void tb_trk_fe_reset() {
   bench.design_starts.clear();
   for (ChannelState& state : bench.channels) state = ChannelState{};
   for (bool& seen : bench.has_dump) seen = false;
+  bench.busy_before.clear();
   bench.commits.clear();
   bench.starts.clear();
 }
@@ -353,6 +357,12 @@ long long tb_trk_last_dump(int channel, int* carrier, int* code) {
   *carrier = static_cast<int>(bench.last_result[channel].carrier);
   *code = static_cast<int>(bench.last_result[channel].code);
   return static_cast<long long>(bench.last_dump[channel].epoch);
+}
+
+// the model's busy channels before the sample of count n, -1 when not known
+int tb_trk_model_busy(long long n) {
+  const auto it = bench.busy_before.find(static_cast<uint64_t>(n));
+  return it == bench.busy_before.end() ? -1 : static_cast<int>(it->second);
 }
 
 long long tb_trk_model_count() { return bench.model ? static_cast<long long>(bench.model->count()) : -1; }
@@ -416,6 +426,8 @@ int tb_trk_cycle(long long n, int irq) {
   }
   if (!check(model.count() == static_cast<uint64_t>(n)))
     fail("model at count %llu, the design at %lld", static_cast<unsigned long long>(model.count()), n);
+  bench.busy_before[model.count()] = model.read(model.count(), sacq::trk::kStatus) & 0xfffu;
+  while (bench.busy_before.size() > 16) bench.busy_before.erase(bench.busy_before.begin());
   while (model.count() <= static_cast<uint64_t>(n))
     model.sample(stream_sample(static_cast<uint64_t>(bench.base) + model.count()));
   drain();

@@ -34,6 +34,7 @@ package tb_trk_pkg;
   import "DPI-C" function void tb_trk_fe_reset();
   import "DPI-C" function void tb_trk_fe_base(input longint stream_index);
   import "DPI-C" function longint tb_trk_model_count();
+  import "DPI-C" function int tb_trk_model_busy(input longint n);
   import "DPI-C" function longint tb_trk_last_dump(
     input int channel,
     output int carrier,

@@ -28,6 +28,10 @@ package tb_trk_power_pkg;
   longint quiet_awake = 0;
   longint quiet_entry_awake = 0;
 
+  // the handoff's idle channels against the model's in every cycle of the run
+  longint idle_compared = 0;
+  longint idle_mismatches = 0;
+
   function automatic void clear_window();
     cycles = 0;
     idle_channel_cycles = 0;
@@ -117,6 +121,29 @@ module tb_trk_power_monitor (
     engine_data = request || serving;
     if (engine_done != 0 || engine_result != 0) serving = 1'b0;
     awake = !ram_sleep;
+  end
+
+  // the idle state that the counts use is the specification's: the model's channels that are
+  // not busy before the sample of the cycle's count, checked one cycle later once the model has it
+  longint idle_count = -1;
+  logic [CHANNELS-1:0] idle_seen;
+
+  always @(posedge fe_clk) begin
+    int busy;
+    if (idle_count >= 0) begin
+      busy = tb_trk_pkg::tb_trk_model_busy(idle_count);
+      if (busy >= 0) begin
+        idle_compared++;
+        if (idle_seen !== ~CHANNELS'(busy)) begin
+          idle_mismatches++;
+          if (idle_mismatches <= 8)
+            $display("tb_trk: power: ch_idle 0x%03h at count %0d, the model's idle channels 0x%03h", idle_seen,
+                     idle_count, ~CHANNELS'(busy));
+        end
+      end
+    end
+    idle_count = fe_rst_n && !tb_trk_pkg::fe_in_reset && tb_trk_pkg::fe_count >= 0 ? tb_trk_pkg::fe_count : -1;
+    idle_seen = channel_idle;
   end
 
   always @(negedge fe_clk) begin

@@ -114,4 +114,9 @@ task test_power();
   power_report("idle after POWER_FORCE");
   power_check_quiet("idle after POWER_FORCE");
   read_globals();
+  $display("tb_trk: power: ch_idle against the model's idle channels in %0d cycles, %0d differ",
+           tb_trk_power_pkg::idle_compared, tb_trk_power_pkg::idle_mismatches);
+  check(tb_trk_power_pkg::idle_compared > 0 && tb_trk_power_pkg::idle_mismatches == 0, $sformatf(
+        "the handoff's idle channels differ from the model's in %0d of %0d cycles", tb_trk_power_pkg::idle_mismatches,
+        tb_trk_power_pkg::idle_compared));
 endtask
