@@ -178,7 +178,7 @@ A software start accepted in the cycle of count ``N`` loads the start bus at the
 Channel
 -------
 
-A channel holds its start values, its numerically controlled oscillators, its G1 and G2 registers with a three-chip window (late, prompt, early), six 18-bit accumulators, a dump register, a pending result register, and its counters of epochs, milliseconds in the bit and bits. It is loaded at the edge that ends the cycle of count ``T - 1``, so that in the cycle of count ``T`` it processes sample ``T`` with its start state. Results are moved from the pending register into the live registers at the edge that ends the cycle of count ``E + UPDATE_LAG - 1``, so the commit sample uses them, and the events and bit entry of a commit are pulses in the cycle of the commit sample.
+A channel holds its start values, its numerically controlled oscillators, its G1 and G2 registers with a three-chip window (late, prompt, early), six 18-bit accumulators, a dump register, a pending result register, and its counters of epochs, milliseconds in the bit and bits. It is loaded at the edge that ends the cycle of count ``T - 1``, so that in the cycle of count ``T`` it processes sample ``T`` with its start state. A commit's mode, flags, bit position and C/N0 are moved from the pending register into the live registers at the edge that ends the cycle of count ``E + UPDATE_LAG - 1``, and its events and bit entry are pulses in the cycle of the commit sample. Its carrier and code steps load at the edge that ends the commit sample's cycle, and during that cycle the oscillators, ``carrier``, ``code`` and ``meas`` take them from the pending register, so the commit sample uses them.
 
 Toward the loop engine a channel raises one request at a time: ``REQ_START`` from its start until the engine's ``done``, ``REQ_STOP`` from a stop until ``done``, and ``REQ_DUMP`` from an epoch until ``take``. The engine's ``take`` pulse copies the request (the dump word or the seed). A result arrives as a ``res_valid`` pulse with ``res_data`` on the shared bus, and the channel keeps it only when its generation matches and the channel is running, so a result of a stopped or restarted channel is dropped.
 
@@ -199,6 +199,8 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
      - One-cycle pulse and the shared result word (fields ``RES_*``)
    * - ``busy``
      - The channel is not idle (its clock must run)
+   * - ``idle``
+     - The channel is idle, for the handoff's choice of a channel
    * - ``status``, ``source``, ``start_sample``, ``end_sample``, ``carrier``, ``code``
      - ``CH_STATUS``, ``CH_SOURCE``, ``CH_START``, ``CH_END``, ``CH_CARRIER`` and ``CH_CODE`` as the specification gives them, valid in every cycle
    * - ``meas``
@@ -218,7 +220,7 @@ A stopping channel becomes idle at the edge that ends the cycle of count ``N + U
      - Left at
    * - Idle
      - 0
-     - ``start_valid``
+     - ``start_valid``, or a stop in the cycle of a loss's commit sample, to stopping
    * - Starting
      - 1
      - ``done`` of ``REQ_START``, to armed, or to running when count ``T - 1`` is reached or passed
@@ -238,7 +240,7 @@ The code generator (``sacq_trk_code_gen``) keeps its G1 and G2 registers one chi
 
 The mixer takes the acquisition engine's table signs and doubled entries, so ``i`` and ``q'`` are 4-bit values of magnitude 1, 2, 3 or 6. In the epoch cycle the dump register loads the six sums with that sample included, together with the generation and ``m``, and the accumulators clear.
 
-One 12-bit timer counts ``UPDATE_LAG`` from an epoch to its commit and from a stop to the end of stopping, because a period is far longer than the lag and a stop discards the waiting commit. A result is accepted while a commit is awaited, its generation matches and the channel is running. A result that arrives in the cycle of count ``E + UPDATE_LAG - 1`` is committed directly from the result bus at the end of that cycle. A stop in the cycle of a commit sample masks that commit's ``lock_event``, ``sync_event`` and ``bit_valid``. ``status`` and ``meas`` already show the stopping channel in the cycle of its stop, so a measurement tick at the stop's count latches a channel that is not running. A stop in the cycle of a loss's commit sample finds the channel idle and has no effect.
+One 12-bit timer counts ``UPDATE_LAG`` from an epoch to its commit and from a stop to the end of stopping, because a period is far longer than the lag and a stop discards the waiting commit. A result is accepted while a commit is awaited, its generation matches and the channel is running. A result that arrives in the cycle of count ``E + UPDATE_LAG - 1`` is committed directly from the result bus at the end of that cycle. A stop in the cycle of a commit sample discards that commit. It masks the commit's ``lock_event``, ``sync_event``, ``loss_event`` and ``bit_valid``, and it keeps the commit's steps out of the carrier and code registers, so ``carrier`` and ``code`` hold the steps of the previous commit while the channel is stopping. The mode, flags, bit position, C/N0 and bit counters that the commit has loaded are left in place, because they read zero while the channel is stopping or idle and every start clears them. A loss has already made the channel idle in that cycle, so a stop there is accepted as the stop of a running channel: ``idle`` stays low, and the channel is stopping with ``CH_END`` at the commit sample. ``status`` and ``meas`` already show the stopping channel in the cycle of its stop, so a measurement tick at the stop's count latches a channel that is not running.
 
 A stop that finds a start or a dump request waiting leaves it until its ``done`` or ``take`` and raises ``REQ_STOP`` in the next cycle, so a request never changes before it is served. The dump is then answered after the stop and its result is dropped. ``busy`` is high while the channel is not idle, holds a request or has a pulse register set, so the clock runs for the edge that clears the last pulse.
 

@@ -74,6 +74,7 @@ module sacq_trk_channel (
   reg [LAG_W-1:0] lag_timer_reg;
   reg commit_wait_reg;
   reg [COUNT_W-1:0] start_sample_reg;
+  reg loss_event_reg;
 
   wire state_idle = state_reg == STATE_IDLE;
   wire state_starting = state_reg == STATE_STARTING;
@@ -83,9 +84,13 @@ module sacq_trk_channel (
 
   wire [COUNT_W-1:0] count_next = count + 1'b1;
 
+  // a stop in the cycle of a loss's commit sample discards the loss
+  wire lost_now = state_idle && loss_event_reg;
+
   wire start_accept = start_valid && state_idle;
-  wire stop_accept = stop && (state_starting || state_armed || state_running);
+  wire stop_accept = stop && (state_starting || state_armed || state_running || lost_now);
   wire sample_step = state_running && !stop;
+  wire idle_now = state_idle && !stop_accept;
   wire lag_end = lag_timer_reg == LAG_ONE;
 
   // engine handshake
@@ -107,9 +112,17 @@ module sacq_trk_channel (
   reg [PHASE_W-1:0] frac_reg;
   reg [STEP_W-1:0] carrier_reg;
   reg [STEP_W-1:0] code_reg;
+  reg steps_due_reg;
+  reg [RES_W-1:0] pending_reg;
 
-  wire [PHASE_W:0] phase_sum = {1'b0, phase_reg} + {1'b0, carrier_reg};
-  wire [PHASE_W:0] frac_sum = {1'b0, frac_reg} + {1'b0, code_reg};
+  // The commit sample takes its steps from the pending result, and they load
+  // at the end of its cycle, so a stop in that cycle keeps the old steps.
+  wire steps_commit = steps_due_reg && !stop;
+  wire [STEP_W-1:0] carrier_step = steps_commit ? pending_reg[RES_CARRIER_LSB+:STEP_W] : carrier_reg;
+  wire [STEP_W-1:0] code_step = steps_commit ? pending_reg[RES_CODE_LSB+:STEP_W] : code_reg;
+
+  wire [PHASE_W:0] phase_sum = {1'b0, phase_reg} + {1'b0, carrier_step};
+  wire [PHASE_W:0] frac_sum = {1'b0, frac_reg} + {1'b0, code_step};
   wire chip_advance = sample_step && frac_sum[PHASE_W];
   wire epoch = chip_advance && (chip_reg == LAST_CHIP);
 
@@ -208,7 +221,6 @@ module sacq_trk_channel (
 
   // results
   reg pending_valid_reg;
-  reg [RES_W-1:0] pending_reg;
 
   wire res_match = res_data[RES_GEN_LSB+:GEN_W] == generation_reg;
   wire res_accept = res_valid && res_match && state_running && commit_wait_reg;
@@ -219,8 +231,6 @@ module sacq_trk_channel (
   wire commit_apply = commit_now && results_ready;
   wire commit_missing = commit_now && !results_ready;
 
-  wire [STEP_W-1:0] commit_carrier = commit_data[RES_CARRIER_LSB+:STEP_W];
-  wire [STEP_W-1:0] commit_code = commit_data[RES_CODE_LSB+:STEP_W];
   wire commit_track = commit_data[RES_TRACK_BIT];
   wire commit_lock = commit_data[RES_LOCK_BIT];
   wire commit_sync = commit_data[RES_SYNC_BIT];
@@ -397,9 +407,9 @@ module sacq_trk_channel (
     if (start_accept) begin
       carrier_reg <= start_carrier;
       code_reg    <= start_code;
-    end else if (commit_apply) begin
-      carrier_reg <= commit_carrier;
-      code_reg    <= commit_code;
+    end else if (steps_commit) begin
+      carrier_reg <= carrier_step;
+      code_reg    <= code_step;
     end
   end
 
@@ -460,7 +470,6 @@ module sacq_trk_channel (
   // events and bit entries, pulsed in the cycle of the commit sample
   reg lock_event_reg;
   reg sync_event_reg;
-  reg loss_event_reg;
   reg overrun_event_reg;
   reg bit_valid_reg;
   reg bit_value_reg;
@@ -473,12 +482,14 @@ module sacq_trk_channel (
       loss_event_reg    <= 1'b0;
       overrun_event_reg <= 1'b0;
       bit_valid_reg     <= 1'b0;
+      steps_due_reg     <= 1'b0;
     end else begin
       lock_event_reg    <= commit_apply && commit_track && !track_reg;
       sync_event_reg    <= sync_commit;
       loss_event_reg    <= commit_lost;
       overrun_event_reg <= overrun_now;
       bit_valid_reg     <= commit_apply && commit_bit_valid;
+      steps_due_reg     <= commit_apply && !commit_loss;
     end
   end
 
@@ -491,11 +502,11 @@ module sacq_trk_channel (
 
   // A stop in the cycle of a commit sample discards that commit, so its
   // pulses are masked here, one edge after they were loaded.
-  wire discard = stop && state_running;
+  wire discard = stop && (state_running || lost_now);
 
   assign lock_event    = lock_event_reg && !discard;
   assign sync_event    = sync_event_reg && !discard;
-  assign loss_event    = loss_event_reg;
+  assign loss_event    = loss_event_reg && !discard;
   assign overrun_event = overrun_event_reg;
   assign bit_valid     = bit_valid_reg && !discard;
   assign bit_value     = bit_value_reg;
@@ -512,8 +523,8 @@ module sacq_trk_channel (
   // zero before the gate closes.
   wire pulses = lock_event_reg || sync_event_reg || loss_event_reg || overrun_event_reg || bit_valid_reg;
 
-  assign busy = !state_idle || req_reg || pulses;
-  assign idle = state_idle;
+  assign busy = !idle_now || req_reg || pulses;
+  assign idle = idle_now;
 
   // status as the cycle's sample sees it, a stop in this cycle included
   wire running_now = sample_step;
@@ -538,8 +549,8 @@ module sacq_trk_channel (
   };
   assign start_sample = start_sample_reg;
   assign end_sample = end_sample_reg;
-  assign carrier = state_idle ? {STEP_W{1'b0}} : carrier_reg;
-  assign code = state_idle ? {STEP_W{1'b0}} : code_reg;
+  assign carrier = idle_now ? {STEP_W{1'b0}} : carrier_step;
+  assign code = idle_now ? {STEP_W{1'b0}} : code_step;
 
   // measurement of the cycle's sample
   always @(*) begin
@@ -554,7 +565,7 @@ module sacq_trk_channel (
       end
       meas[MEAS_CYCLES_LSB+:PHASE_W] = cycles_reg;
       meas[MEAS_PHASE_LSB+:PHASE_W]  = phase_reg;
-      meas[MEAS_CARRIER_LSB+:STEP_W] = carrier_reg;
+      meas[MEAS_CARRIER_LSB+:STEP_W] = carrier_step;
     end
   end
 

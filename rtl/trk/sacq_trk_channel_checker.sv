@@ -4,7 +4,7 @@ module sacq_trk_channel_checker (
     input wire [ 63:0] count,
     input wire         start_valid,
     input wire [ 63:0] start_sample,
-    input wire         state_idle,
+    input wire         idle,
     input wire         state_starting,
     input wire         state_stopping,
     input wire         lag_end,
@@ -74,7 +74,7 @@ module sacq_trk_channel_checker (
   else $error("stop request dropped before its done");
 
   a_start_when_idle :
-  assert property (@(posedge fe_gclk) disable iff (!fe_rst_n) start_valid |-> state_idle)
+  assert property (@(posedge fe_gclk) disable iff (!fe_rst_n) start_valid |-> idle)
   else $error("start of a channel that is not idle");
 
   // The clock stops when busy falls, so nothing may be left to return to zero.
@@ -84,7 +84,7 @@ module sacq_trk_channel_checker (
 
   a_zero_when_idle :
   assert property (@(posedge fe_gclk) disable iff (!fe_rst_n)
-      state_idle |-> carrier == '0 && code == '0 && meas == '0 && live_status == '0)
+      idle |-> carrier == '0 && code == '0 && meas == '0 && live_status == '0)
   else $error("idle channel shows a live value");
 
   // verilog_format: on
@@ -97,7 +97,7 @@ bind sacq_trk_channel sacq_trk_channel_checker u_channel_checker (
     .count(count),
     .start_valid(start_valid),
     .start_sample(start_sample_reg),
-    .state_idle(state_idle),
+    .idle(idle_now),
     .state_starting(state_starting),
     .state_stopping(state_stopping),
     .lag_end(lag_end),
