@@ -201,6 +201,7 @@ task stop_near_commit(int channel, int offset);
   longint acted;
   int carrier;
   int code;
+  int loss;
   logic [31:0] carrier_before;
   logic [31:0] code_before;
   logic [31:0] data;
@@ -209,12 +210,13 @@ task stop_near_commit(int channel, int offset);
   logic [31:0] expected_code;
 
   // the dump whose commit the stop meets, and the steps committed before it
-  last_epoch = tb_trk_last_dump(channel, carrier, code);
+  last_epoch = tb_trk_last_dump(channel, carrier, code, loss);
   epoch = last_epoch;
   while (epoch == last_epoch) begin
     @(negedge vif.fe_clk);
-    epoch = tb_trk_last_dump(channel, carrier, code);
+    epoch = tb_trk_last_dump(channel, carrier, code, loss);
   end
+  check(!loss, $sformatf("channel %0d: the dump of epoch %0d is a loss", channel, epoch));
   target = epoch + UPDATE_LAG + offset;
   ch_read(channel, CH_CARRIER, carrier_before);
   ch_read(channel, CH_CODE, code_before);
@@ -256,9 +258,66 @@ task stop_near_commit(int channel, int offset);
   check(!data[channel], $sformatf("STATUS 0x%08h after channel %0d stopped", data, channel));
 endtask
 
+// a start on a code that the signal lacks, stopped one sample before, at or one sample after the
+// commit sample of its loss when the pull-in runs out. A stop at or before it discards the loss, and
+// a stop after it finds the channel idle and has no effect.
+task stop_near_loss(int channel, int offset);
+  longint start_sample;
+  longint epoch;
+  longint target;
+  longint acted;
+  longint losses;
+  int carrier;
+  int code;
+  int loss;
+  logic [31:0] data;
+  logic [31:0] end_high;
+  logic [31:0] irq_status;
+  wr(REG_IRQ_STATUS, IRQ_ALL);
+  losses = loss_events;
+  start_sample = fe_count + START_MARGIN + rnd_range(500, 3000);
+  sw_start_values(channel, tb_trk_g2(30), start_sample, rnd(), if_step);
+  wait_count(start_sample);
+  loss = 0;
+  while (!loss) begin
+    @(negedge vif.fe_clk);
+    epoch = tb_trk_last_dump(channel, carrier, code, loss);
+    if (epoch < start_sample) loss = 0;
+  end
+  target = epoch + UPDATE_LAG + offset;
+  stop_at(channel, CHANNELS - 1, target, acted);
+  check(acted == target, $sformatf("channel %0d: stop acted at count %0d, aimed at %0d (loss epoch %0d + %0d)",
+        channel, acted, target, epoch, UPDATE_LAG + offset));
+  ch_read(channel, CH_END_LO, data);
+  ch_read(channel, CH_END_HI, end_high);
+  rd(REG_IRQ_STATUS, irq_status);
+  if (offset > 0) begin
+    check({end_high, data} == 64'(epoch + UPDATE_LAG) && irq_status[IRQ_LOSS] && loss_events == losses + 1,
+          $sformatf("channel %0d: CH_END %0d, IRQ_STATUS 0x%03h, %0d loss events after a stop one sample after the loss at %0d",
+                    channel, {end_high, data}, irq_status, loss_events - losses, epoch + UPDATE_LAG));
+    ch_read(channel, CH_STATUS, data);
+    check(data[STATE_LSB+:STATE_W] == STATE_IDLE && !data[CH_STOPPING], $sformatf(
+          "channel %0d: CH_STATUS 0x%08h after a stop of the channel already lost", channel, data));
+  end else begin
+    check({end_high, data} == 64'(target) && !irq_status[IRQ_LOSS] && loss_events == losses, $sformatf(
+          "channel %0d: CH_END %0d, IRQ_STATUS 0x%03h, %0d loss events after a stop aimed at %0d, the loss at %0d",
+          channel, {end_high, data}, irq_status, loss_events - losses, target, epoch + UPDATE_LAG));
+    ch_read(channel, CH_STATUS, data);
+    check(data[CH_STOPPING] && data[STATE_LSB+:STATE_W] == STATE_IDLE, $sformatf(
+          "channel %0d: CH_STATUS 0x%08h after a stop that discards its loss", channel, data));
+  end
+  read_all_channel(channel);
+  $display("tb_trk: stop_commit: channel %0d stopped at count %0d, loss epoch %0d + %0d", channel, acted, epoch,
+           acted - epoch);
+  wait_count(target + UPDATE_LAG + 20);
+  read_all_channel(channel);
+  rd(REG_STATUS, data);
+  check(!data[channel], $sformatf("STATUS 0x%08h after channel %0d stopped", data, channel));
+endtask
+
 // three channels on one 52 dB-Hz signal with the reset loop settings, stopped in track at the
-// commit sample of a dump and one sample either side; the channel stopped at the commit sample
-// is started again and must follow the model from pull-in
+// commit sample of a dump and one sample either side. The channel stopped at the commit sample is
+// started again and must follow the model from pull-in. Then the same stops meet a loss commit.
 task test_stop_commit();
   longint start_sample;
   longint reached;
@@ -293,5 +352,10 @@ task test_stop_commit();
   fe_cycles(UPDATE_LAG + 50);
   rd(REG_STATUS, data);
   check(data[11:0] == 0, $sformatf("STATUS 0x%08h after the stops", data));
+
+  // the same three stops at the commit of a loss, after a pull-in of 20 ms
+  wr(REG_PULL_IN_CFG, PULL_IN_CFG_RESET & 32'hFFFF_0000 | 32'd20);
+  check(!last_error, "PULL_IN_CFG refused with every channel idle");
+  foreach (offsets[i]) stop_near_loss(i, offsets[i]);
   read_globals();
 endtask

@@ -349,13 +349,15 @@ void tb_trk_fe_reset() {
 
 void tb_trk_fe_base(long long stream_index) { bench.base = stream_index; }
 
-// epoch of the model's last dump of a channel, -1 without one, and the steps of its result
-long long tb_trk_last_dump(int channel, int* carrier, int* code) {
+// epoch of the model's last dump of a channel, -1 without one, and the steps and loss of its result
+long long tb_trk_last_dump(int channel, int* carrier, int* code, int* loss) {
   *carrier = 0;
   *code = 0;
+  *loss = 0;
   if (channel < 0 || channel >= kChannels || !bench.has_dump[channel]) return -1;
   *carrier = static_cast<int>(bench.last_result[channel].carrier);
   *code = static_cast<int>(bench.last_result[channel].code);
+  *loss = bench.last_result[channel].loss;
   return static_cast<long long>(bench.last_dump[channel].epoch);
 }
 

@@ -38,7 +38,8 @@ package tb_trk_pkg;
   import "DPI-C" function longint tb_trk_last_dump(
     input int channel,
     output int carrier,
-    output int code
+    output int code,
+    output int loss
   );
   import "DPI-C" function void tb_trk_write(
     input longint n,
