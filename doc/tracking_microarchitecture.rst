@@ -198,7 +198,7 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
    * - ``res_valid``, ``res_data``
      - One-cycle pulse and the shared result word (fields ``RES_*``)
    * - ``busy``
-     - The channel is not idle (its clock must run)
+     - The channel is not idle or holds a request (its clock must run)
    * - ``idle``
      - The channel is idle, for the handoff's choice of a channel
    * - ``status``, ``source``, ``start_sample``, ``end_sample``, ``carrier``, ``code``
@@ -210,7 +210,7 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
    * - ``bit_valid``, ``bit_value``, ``bit_index``
      - A bit entry, pulsed in the cycle of its commit sample
 
-A stopping channel becomes idle at the edge that ends the cycle of count ``N + UPDATE_LAG - 1``, with ``N`` the stop's count. Every output that must read zero while the channel is idle is cleared before the channel's clock stops.
+A stopping channel becomes idle at the edge that ends the cycle of count ``N + UPDATE_LAG - 1``, with ``N`` the stop's count. Every output that must read zero while the channel is idle reads zero from its first idle cycle on: ``status``, ``carrier``, ``code`` and ``meas`` through the idle state, the event and bit pulses as described below.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +242,7 @@ The mixer takes the acquisition engine's table signs and doubled entries, so ``i
 
 One 12-bit timer counts ``UPDATE_LAG`` from an epoch to its commit and from a stop to the end of stopping, because a period is far longer than the lag and a stop discards the waiting commit. A result is accepted while a commit is awaited, its generation matches and the channel is running. A result that arrives in the cycle of count ``E + UPDATE_LAG - 1`` is committed directly from the result bus at the end of that cycle. A stop in the cycle of a commit sample discards that commit. It masks the commit's ``lock_event``, ``sync_event``, ``loss_event`` and ``bit_valid``, and it keeps the commit's steps out of the carrier and code registers, so ``carrier`` and ``code`` hold the steps of the previous commit while the channel is stopping. The mode, flags, bit position, C/N0 and bit counters that the commit has loaded are left in place, because they read zero while the channel is stopping or idle and every start clears them. A loss has already made the channel idle in that cycle, so a stop there is accepted as the stop of a running channel: ``idle`` stays low, and the channel is stopping with ``CH_END`` at the commit sample. ``status`` and ``meas`` already show the stopping channel in the cycle of its stop, so a measurement tick at the stop's count latches a channel that is not running.
 
-A stop that finds a start or a dump request waiting leaves it until its ``done`` or ``take`` and raises ``REQ_STOP`` in the next cycle, so a request never changes before it is served. The dump is then answered after the stop and its result is dropped. ``busy`` is high while the channel is not idle, holds a request or has a pulse register set, so the clock runs for the edge that clears the last pulse.
+A stop that finds a start or a dump request waiting leaves it until its ``done`` or ``take`` and raises ``REQ_STOP`` in the next cycle, so a request never changes before it is served. The dump is then answered after the stop and its result is dropped. ``busy`` is high while the channel is not idle or holds a request, so the clock gets no edge in an idle cycle. A loss makes the channel idle at the edge that sets its pulse registers, and they stay set while the clock is stopped. While the channel is idle its pulse outputs are therefore gated with ``count`` equal to ``end_sample``, which the loss set to its commit sample: they show in that cycle only, and the first edge of the next start reloads the registers.
 
 The counters of the measurement advance at every epoch: the epoch count, ``m``, and after bit synchronization the millisecond in the bit and the bit count. The commit that synchronizes the channel sets the millisecond to ``(m - BIT_POSITION) mod 20`` for the current period and the bit count to 1 when that millisecond is 0, and to 0 otherwise. From then on the bit count advances at every epoch that brings the millisecond back to 0.
 
@@ -399,4 +399,4 @@ Every wide product is exact. ``aid`` takes two partial products, split at bit 16
 Power
 -----
 
-The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM sleeps while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. ``test_en`` opens every gate through the gate's test input.
+The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM sleeps while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. ``ram_sleep`` is combinational from these terms, so the RAM sleeps in the cycle in which the last of them falls. It drives only the RAM wrapper's wake-up shift register and the engine's wake-up wait, both sampled on the engine's clock, so a glitch between edges has no effect. ``test_en`` opens every gate through the gate's test input.

@@ -74,6 +74,7 @@ module sacq_trk_channel (
   reg [LAG_W-1:0] lag_timer_reg;
   reg commit_wait_reg;
   reg [COUNT_W-1:0] start_sample_reg;
+  reg [COUNT_W-1:0] end_sample_reg;
   reg loss_event_reg;
 
   wire state_idle = state_reg == STATE_IDLE;
@@ -84,8 +85,11 @@ module sacq_trk_channel (
 
   wire [COUNT_W-1:0] count_next = count + 1'b1;
 
-  // a stop in the cycle of a loss's commit sample discards the loss
-  wire lost_now = state_idle && loss_event_reg;
+  // A lost channel is idle with its clock stopped and its pulse registers
+  // set, so they count only in the cycle of its commit sample (CH_END), and
+  // a stop in that cycle discards the loss.
+  wire pulses_current = !state_idle || (count == end_sample_reg);
+  wire lost_now = state_idle && loss_event_reg && pulses_current;
 
   wire start_accept = start_valid && state_idle;
   wire stop_accept = stop && (state_starting || state_armed || state_running || lost_now);
@@ -337,7 +341,6 @@ module sacq_trk_channel (
   reg source_no_bits_reg;
   reg [SEQ_W-1:0] source_seq_reg;
   reg [PRN_W-1:0] source_prn_reg;
-  reg [COUNT_W-1:0] end_sample_reg;
   reg [STEP_W-1:0] seed_doppler_reg;
   reg overrun_reg;
 
@@ -504,11 +507,11 @@ module sacq_trk_channel (
   // pulses are masked here, one edge after they were loaded.
   wire discard = stop && (state_running || lost_now);
 
-  assign lock_event    = lock_event_reg && !discard;
-  assign sync_event    = sync_event_reg && !discard;
-  assign loss_event    = loss_event_reg && !discard;
-  assign overrun_event = overrun_event_reg;
-  assign bit_valid     = bit_valid_reg && !discard;
+  assign lock_event    = lock_event_reg && pulses_current && !discard;
+  assign sync_event    = sync_event_reg && pulses_current && !discard;
+  assign loss_event    = loss_event_reg && pulses_current && !discard;
+  assign overrun_event = overrun_event_reg && pulses_current;
+  assign bit_valid     = bit_valid_reg && pulses_current && !discard;
   assign bit_value     = bit_value_reg;
   assign bit_index     = bit_index_reg;
 
@@ -519,12 +522,9 @@ module sacq_trk_channel (
   assign seed_doppler  = seed_doppler_reg;
   assign seed_no_bits  = source_no_bits_reg;
 
-  // The clock runs one edge past the last pulse, so every pulse returns to
-  // zero before the gate closes.
-  wire pulses = lock_event_reg || sync_event_reg || loss_event_reg || overrun_event_reg || bit_valid_reg;
-
-  assign busy = !idle_now || req_reg || pulses;
-  assign idle = idle_now;
+  // clock enable and handoff
+  assign busy          = !idle_now || req_reg;
+  assign idle          = idle_now;
 
   // status as the cycle's sample sees it, a stop in this cycle included
   wire running_now = sample_step;

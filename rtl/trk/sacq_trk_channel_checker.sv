@@ -4,6 +4,7 @@ module sacq_trk_channel_checker (
     input wire [ 63:0] count,
     input wire         start_valid,
     input wire [ 63:0] start_sample,
+    input wire [ 63:0] end_sample,
     input wire         idle,
     input wire         state_starting,
     input wire         state_stopping,
@@ -77,10 +78,17 @@ module sacq_trk_channel_checker (
   assert property (@(posedge fe_gclk) disable iff (!fe_rst_n) start_valid |-> idle)
   else $error("start of a channel that is not idle");
 
-  // The clock stops when busy falls, so nothing may be left to return to zero.
+  // The clock stops when busy falls. A loss stops it with the pulse
+  // registers set, so an idle channel may pulse only for that loss, in the
+  // cycle of its commit sample.
   a_quiet_when_not_busy :
-  assert property (@(posedge fe_gclk) disable iff (!fe_rst_n) !busy |-> !pulses && !req)
-  else $error("channel clock may stop with a pulse or request high");
+  assert property (@(posedge fe_gclk) disable iff (!fe_rst_n) !busy |-> !req)
+  else $error("channel clock may stop with a request high");
+
+  a_idle_pulse_only_at_loss :
+  assert property (@(posedge fe_gclk) disable iff (!fe_rst_n)
+      idle && pulses |-> loss_event && !overrun_event && count == end_sample)
+  else $error("idle channel pulses outside the cycle of its loss");
 
   a_zero_when_idle :
   assert property (@(posedge fe_gclk) disable iff (!fe_rst_n)
@@ -97,6 +105,7 @@ bind sacq_trk_channel sacq_trk_channel_checker u_channel_checker (
     .count(count),
     .start_valid(start_valid),
     .start_sample(start_sample_reg),
+    .end_sample(end_sample_reg),
     .idle(idle_now),
     .state_starting(state_starting),
     .state_stopping(state_stopping),

@@ -41,17 +41,10 @@ module sacq_trk_power (
   );
 
   // state RAM sleep
-  // Registered so the RAM's sleep pin never glitches.
-  reg sleep_reg;
-
-  always @(posedge fe_clk) begin
-    if (!fe_rst_n) begin
-      sleep_reg <= 1'b0;
-    end else begin
-      sleep_reg <= !((|ch_busy) || loop_busy || power_force[FORCE_RAM_BIT]);
-    end
-  end
-
-  assign ram_sleep = sleep_reg;
+  // Taken straight from the busy terms, so the RAM sleeps in the cycle the
+  // last of them falls. It feeds only the RAM wrapper's wake-up shift
+  // register and the engine's wake-up wait, both sampled on the engine's
+  // clock, so a glitch between edges has no effect.
+  assign ram_sleep = !((|ch_busy) || loop_busy || power_force[FORCE_RAM_BIT]);
 
 endmodule
