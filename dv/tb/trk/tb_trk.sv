@@ -72,6 +72,8 @@ module tb_trk;
 
   always @(posedge bus.fe_clk) edges <= edges + 1;
 
+  always @(bus.fe_clk) tb_trk_pkg::fe_clock = bus.fe_clk;
+
   always @(posedge bus.fe_clk or negedge bus.fe_rst_n) begin
     if (!bus.fe_rst_n) since_release <= 0;
     else since_release <= since_release + 1;

@@ -1,6 +1,5 @@
 // loop outcomes, stops and faults of each channel
 module tb_trk_channel_cover (
-    input logic fe_gclk,
     input logic fe_rst_n,
     input logic stop,
     input logic req,
@@ -18,23 +17,24 @@ module tb_trk_channel_cover (
   import tb_trk_regs_pkg::STATE_TRACK;
   import tb_trk_design_pkg::REQ_START;
 
-  // the state of the cycle before, since a loss makes the channel idle at its commit sample
+  // the state of the cycle before, since a loss makes the channel idle at its commit sample. The
+  // pulses of a loss come with the channel's clock stopped, so every point uses the free-running clock.
   logic [STATE_W-1:0] state_before = '0;
 
-  always @(posedge fe_gclk) state_before <= fe_rst_n ? status[STATE_LSB+:STATE_W] : '0;
+  always @(posedge tb_trk_pkg::fe_clock) state_before <= fe_rst_n ? status[STATE_LSB+:STATE_W] : '0;
 
   c_pull_in_to_track :
-  cover property (@(posedge fe_gclk) disable iff (!fe_rst_n) lock_event);
+  cover property (@(posedge tb_trk_pkg::fe_clock) disable iff (!fe_rst_n) lock_event);
   c_loss_in_pull_in :
-  cover property (@(posedge fe_gclk) disable iff (!fe_rst_n) loss_event && state_before == STATE_W'(STATE_PULL_IN));
+  cover property (@(posedge tb_trk_pkg::fe_clock) disable iff (!fe_rst_n) loss_event && state_before == STATE_W'(STATE_PULL_IN));
   c_loss_in_track :
-  cover property (@(posedge fe_gclk) disable iff (!fe_rst_n) loss_event && state_before == STATE_W'(STATE_TRACK));
+  cover property (@(posedge tb_trk_pkg::fe_clock) disable iff (!fe_rst_n) loss_event && state_before == STATE_W'(STATE_TRACK));
   c_bit_sync :
-  cover property (@(posedge fe_gclk) disable iff (!fe_rst_n) sync_event);
+  cover property (@(posedge tb_trk_pkg::fe_clock) disable iff (!fe_rst_n) sync_event);
   c_stop_during_start :
-  cover property (@(posedge fe_gclk) disable iff (!fe_rst_n) stop && req && req_kind == REQ_START);
+  cover property (@(posedge tb_trk_pkg::fe_clock) disable iff (!fe_rst_n) stop && req && req_kind == REQ_START);
   c_overrun :
-  cover property (@(posedge fe_gclk) disable iff (!fe_rst_n) overrun_event);
+  cover property (@(posedge tb_trk_pkg::fe_clock) disable iff (!fe_rst_n) overrun_event);
 
 endmodule
 
@@ -131,7 +131,6 @@ module tb_trk_top_cover (
 endmodule
 
 bind sacq_trk_channel tb_trk_channel_cover u_tb_channel_cover (
-    .fe_gclk(fe_gclk),
     .fe_rst_n(fe_rst_n),
     .stop(stop),
     .req(req),

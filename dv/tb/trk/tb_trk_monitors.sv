@@ -181,10 +181,10 @@ module tb_trk_channel_monitor (
     return int'($signed(dump[lsb+:ACC_W]));
   endfunction
 
-  always @(posedge fe_gclk) begin
-    if (!fe_rst_n) begin
-      dump_pending = 1'b0;
-    end else begin
+  // a lost channel is idle in its commit sample's cycle and shows the pulses of that commit with
+  // its clock stopped, so they are taken on the free-running clock
+  always @(posedge fe_clock) begin
+    if (fe_rst_n === 1'b1) begin
       if (lock_event || sync_event || loss_event || bit_valid) begin
         push_unit(longint'(count), EV_COMMIT, channel, 0,
                   int'({bit_valid && bit_value, bit_valid, loss_event, sync_event, lock_event}),
@@ -208,7 +208,13 @@ module tb_trk_channel_monitor (
       end
       if (overrun_event === 1'b1)
         fail($sformatf("channel %0d: overrun at count %0d", channel, count));
+    end
+  end
 
+  always @(posedge fe_gclk) begin
+    if (!fe_rst_n) begin
+      dump_pending = 1'b0;
+    end else begin
       if (dump_pending && !(req && req_kind == 2'(REQ_DUMP))) dump_pending = 1'b0;
       if (dump_pending && dump !== dump_held)
         fail($sformatf("channel %0d: dump word changed at count %0d before the engine took it", channel, count));

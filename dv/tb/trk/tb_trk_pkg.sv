@@ -163,9 +163,11 @@ package tb_trk_pkg;
   longint wrong_reads = 0;
   longint wrong_slverr = 0;
 
-  // front-end timeline: edges since the start, the count of the current cycle (negative before
-  // count 0 and in reset) and the stream sample driven at each recent edge
+  // front-end timeline: edges since the start, a copy of fe_clk for the monitors of gated units, the
+  // count of the current cycle (negative before count 0 and in reset) and the stream sample driven
+  // at each recent edge
   longint fe_edges = 0;
+  logic fe_clock = 1'b0;
   longint fe_count = -3;
   bit fe_in_reset = 1'b1;
   longint stream_base = -1;
