@@ -71,6 +71,14 @@ struct Bench {
   std::deque<StartEvent> design_starts;
   std::deque<DumpEvent> unpaired_dumps;
 
+  // the model's last dump of each channel and its result
+  bool has_dump[kChannels];
+  DumpEvent last_dump[kChannels];
+  Result last_result[kChannels];
+
+  // the model's busy channels before the sample of each recent count
+  std::map<uint64_t, uint32_t> busy_before;
+
   // satellite of each channel for the bit truth, and the polarity found at its first bit
   int satellite_of[kChannels];
   int polarity[kChannels];
@@ -88,6 +96,7 @@ struct Bench {
       satellite_of[c] = -1;
       polarity[c] = 0;
       truth_bits[c] = 0;
+      has_dump[c] = false;
     }
   }
 };
@@ -181,6 +190,9 @@ void drain() {
       continue;
     }
     bench.channels[dump.event.channel].dumps.push_back(dump);
+    bench.has_dump[dump.event.channel] = true;
+    bench.last_dump[dump.event.channel] = dump.event;
+    bench.last_result[dump.event.channel] = dump.result;
   }
   while (!model.commits.empty()) {
     const CommitEvent& commit = model.commits.front();
@@ -329,11 +341,31 @@ void tb_trk_fe_reset() {
   bench.unpaired_dumps.clear();
   bench.design_starts.clear();
   for (ChannelState& state : bench.channels) state = ChannelState{};
+  for (bool& seen : bench.has_dump) seen = false;
+  bench.busy_before.clear();
   bench.commits.clear();
   bench.starts.clear();
 }
 
 void tb_trk_fe_base(long long stream_index) { bench.base = stream_index; }
+
+// epoch of the model's last dump of a channel, -1 without one, and the steps and loss of its result
+long long tb_trk_last_dump(int channel, int* carrier, int* code, int* loss) {
+  *carrier = 0;
+  *code = 0;
+  *loss = 0;
+  if (channel < 0 || channel >= kChannels || !bench.has_dump[channel]) return -1;
+  *carrier = static_cast<int>(bench.last_result[channel].carrier);
+  *code = static_cast<int>(bench.last_result[channel].code);
+  *loss = bench.last_result[channel].loss;
+  return static_cast<long long>(bench.last_dump[channel].epoch);
+}
+
+// the model's busy channels before the sample of count n, -1 when not known
+int tb_trk_model_busy(long long n) {
+  const auto it = bench.busy_before.find(static_cast<uint64_t>(n));
+  return it == bench.busy_before.end() ? -1 : static_cast<int>(it->second);
+}
 
 long long tb_trk_model_count() { return bench.model ? static_cast<long long>(bench.model->count()) : -1; }
 
@@ -396,6 +428,8 @@ int tb_trk_cycle(long long n, int irq) {
   }
   if (!check(model.count() == static_cast<uint64_t>(n)))
     fail("model at count %llu, the design at %lld", static_cast<unsigned long long>(model.count()), n);
+  bench.busy_before[model.count()] = model.read(model.count(), sacq::trk::kStatus) & 0xfffu;
+  while (bench.busy_before.size() > 16) bench.busy_before.erase(bench.busy_before.begin());
   while (model.count() <= static_cast<uint64_t>(n))
     model.sample(stream_sample(static_cast<uint64_t>(bench.base) + model.count()));
   drain();
