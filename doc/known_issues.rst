@@ -21,7 +21,7 @@ name marks that test as an expected failure of ``make test``.
 - The idle checkers of the gated units compare control registers and counters with their next values, but take a data register through the flag that loads it, so they would also fire on a load of an unchanged value while the clock is stopped. They do not see the access registers of the spectrum unit's RAMs and of the row buffer or the read registers of those RAMs, which are covered only through the units' ``busy`` terms and pipeline flags, nor the fine code oscillator's word window and word FIFO. They are off while the unit's reset is asserted, and they run only in the top-level testbench.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests retire 63, 61 and 70 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 60, 54 and 63 are normal results (95%, 89% and 90%), 2, 7 and 7 are aborted and 1, 0 and 0 are capture errors (``make test``). ``random_s2`` and ``random_large_s3`` retire no capture-error record and have no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.
-- Mutants M05, M11, M41 and M49 are waived with the reasons in ``dv/mutants/dispositions.txt``. M41 keeps the tracking block's state RAM awake, which no test sees, because the tracking testbench checks no sleep pin.
+- Mutants M05, M11 and M49 are waived with the reasons in ``dv/mutants/dispositions.txt``.
 - A clean clone of the continuous-integration run (``.ci/run``) took 18 min 1 s and about 107 min of CPU time on the eight-core machine (``make lint`` 19 s, ``make elab`` 1 s, ``make test coverage`` 612 s, ``make formal`` 268 s, ``make mutants`` 177 s), with both blocks' tests, proofs and mutants. An earlier version of the run without the tracking block, held to two cores with ``taskset -c 0,1`` on a loaded machine, took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their builds.
 - The top-level testbench checks ``s_apb_pready`` low only at the clk edges at which a reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises), not through the whole release sequence that the interface specification gives, and it does not check when ``CAPTURE_IDLE`` first reads 1 after a core reset. It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
@@ -33,7 +33,6 @@ name marks that test as an expected failure of ``make test``.
 - A channel started without any signal reaches track within ``PULL_IN_TIME`` in 8 of 48 trials (16.7%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), lock kept 10 s at 40 dB-Hz with 50 Hz/s in 24 of 24, an RMS code error of 0.0136 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz, bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,049 bits, and every loss reported within 200 ms (slowest 126 ms at 35 dB-Hz and 117 ms at 45 dB-Hz).
 - ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on register reads that differ from the model and from the RTL, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
-- ``test:trk_power``: two of the tracking baseband's three power figures miss the specification by one or two cycles. The test counts the gated clock edges and the state RAM's sleep level at the power controller's ports against the channels' idle state at the handoff and the engine's requests and results at its own ports. With traffic (two software starts and a hit, stopped in turn, then two starts lost when their pull-in runs out, 945,781 front-end cycles) the engine's clock ran in 15,391 cycles against 15,264 cycles with a request or a result (100.8%, target 105%). Each channel lost at a commit sample gets one clock edge at the end of that sample's cycle, in which it is already idle (2 edges in 9,233,833 idle channel cycles, none after the three stops). The state RAM stays awake for one cycle after the last busy channel has stopped and for two after the last one is lost, with the engine idle (3 of 15,850 such cycles). Windows of 10,000 cycles after the reset, after the traffic and after ``POWER_FORCE`` show no channel or engine edge and the RAM asleep, and with ``POWER_FORCE`` set every count shows the forced clocks (``make test``, test ``trk_power``, the same figures in both simulators). The microarchitecture keeps a channel's clock running for the edge that clears its event pulses, which the interface specification does not allow.
 - The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,779 cycles (``trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.
 - ``make formal`` proves the tracking block's bit FIFO, crossings, handoff reservations, generation rule and engine arbiter with the cuts and assumptions listed in ``dv/formal/README.rst``. The crossings' latency, accesses and hits that start before the crossing is quiet after a reset, and the engine's time from a take to its answer (whose proof did not finish within 15 minutes) are checked in simulation only. The crossing proofs assume that each reset is held for two rising edges of both clocks, as the interface specification requires. Without that assumption the hit crossing's proof found a hit taken twice by the handoff and a second ``s_hit_ready`` after the source had withdrawn the hit, so a shorter reset pulse is outside the design's rules. A front-end reset while ``clk`` is stopped, which the specification allows with no access or hit in flight, is not in the proofs.
 - A tracking measurement after more than 2^32 ms of tracking is specified but not tested. ``MEAS_EPOCHS`` counts the epochs since the start sample, so a channel must track for 2^32 code periods, about 7.0 x 10^13 front-end cycles (49.7 days of signal). The specification gives no way to preload the sample count or a channel's epoch count, the count restarts from 0 at every front-end reset, and a start at a large sample count only leaves the channel armed until the count reaches it. ``MEAS_BITS`` wraps later still, and ``MEAS_CYCLES`` after no fewer than 2^32 samples (262 s of signal at the largest carrier step), which is also beyond a simulation run. Hits with the Doppler -32,768 and 32,767, whose steps wrap, are tested in ``trk_doppler_limits``.
