@@ -41,4 +41,14 @@ localparam integer VALUE_W = 38;
 localparam integer PAIR_W = BLOCK_SUM_W + 2;
 localparam integer POWER_W = 35;
 
+// weak tests in track: a synchronized bit with WEAK_BIT_FACTOR |IB| < AB, a 10-period block
+// with WEAK_BLOCK_FACTOR |IB| < AB and a window without data bits with
+// WEAK_WINDOW_IN_FACTOR IH < WEAK_WINDOW_QUAD_FACTOR QH.
+// Each factor must stay below 2^WEAK_FACTOR_W, the width the tests are sized for.
+localparam integer WEAK_FACTOR_W = 4;
+localparam integer WEAK_BIT_FACTOR = 2;
+localparam integer WEAK_BLOCK_FACTOR = 3;
+localparam integer WEAK_WINDOW_IN_FACTOR = 2;
+localparam integer WEAK_WINDOW_QUAD_FACTOR = 3;
+
 /* verilator lint_on UNUSEDPARAM */

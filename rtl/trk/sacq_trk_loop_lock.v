@@ -76,6 +76,11 @@ module sacq_trk_loop_lock (
   localparam [3:0] SHIFT_LIMIT = 4'd15;
   localparam [ANGLE_W-1:0] ZERO_ERROR = QUARTER_TURN[ANGLE_W-1:0];
   localparam [LOCK_FILTER_W-1:0] LF_START = LOCK_FILTER_START[LOCK_FILTER_W-1:0];
+  localparam integer WEAK_W = PAIR_W + WEAK_FACTOR_W;
+  localparam [WEAK_W-1:0] BIT_FACTOR = WEAK_BIT_FACTOR[WEAK_W-1:0];
+  localparam [WEAK_W-1:0] BLOCK_FACTOR = WEAK_BLOCK_FACTOR[WEAK_W-1:0];
+  localparam [WEAK_W-1:0] WINDOW_IN_FACTOR = WEAK_WINDOW_IN_FACTOR[WEAK_W-1:0];
+  localparam [WEAK_W-1:0] WINDOW_QUAD_FACTOR = WEAK_WINDOW_QUAD_FACTOR[WEAK_W-1:0];
 
   input wire fe_gclk;
   input wire [STATE_CODE_W-1:0] state;
@@ -169,11 +174,18 @@ module sacq_trk_loop_lock (
   wire block_close = block_end && block_running;
   reg close_reg;
 
+  // ten-period windows of the prompt magnitudes, for a channel without data bits
+  wire [BLOCK_SUM_W-1:0] qp_magnitude = qp[ACC_W-1] ? -qp_wide : qp_wide;
+  wire window_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
+  wire window_end = (ms == HALF_LAST) || (ms == LAST_MS);
+  wire [BLOCK_SUM_W-1:0] ih_window = window_start ? ip_magnitude : ih + ip_magnitude;
+  wire [BLOCK_SUM_W-1:0] qh_window = window_start ? qp_magnitude : qh + qp_magnitude;
+
   assign ib_next = block_start ? ip_wide : block_active ? ib + ip_wide : ib;
   assign qb_next = block_start ? qp_wide : block_active ? qb + qp_wide : qb;
   assign ab_next = block_start ? ip_magnitude : block_active ? ab + ip_magnitude : ab;
-  assign ih_next = half_copy ? ib_next : ih;
-  assign qh_next = half_copy ? qb_next : qh;
+  assign ih_next = no_bits ? ih_window : half_copy ? ib_next : ih;
+  assign qh_next = no_bits ? qh_window : half_copy ? qb_next : qh;
   assign block_active_next = block_running && !block_end;
   assign block_write = (state == ST_PRODUCTS) && (step == 5'd0);
 
@@ -281,11 +293,20 @@ module sacq_trk_loop_lock (
     {(LIMIT_W - 8 - LOCK_THRESHOLD_SHIFT) {1'b0}}, loss_threshold, {LOCK_THRESHOLD_SHIFT{1'b0}}
   };
 
-  // a synchronized bit summed below half its magnitudes restarts the filter at a quarter turn
+  // a weak block in track restarts the filter at a quarter turn
   wire [BLOCK_SUM_W-1:0] ib_magnitude = ib[BLOCK_SUM_W-1] ? -ib : ib;
-  wire bit_weak = synced && ({ib_magnitude, 1'b0} < {1'b0, ab});
+  wire [PAIR_W-1:0] pair_magnitude = pair_i[PAIR_W-1] ? -pair_i : pair_i;
+  wire [WEAK_W-1:0] ab_weak = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ab};
+  wire [WEAK_W-1:0] bit_weak_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ib_magnitude} * BIT_FACTOR;
+  wire [WEAK_W-1:0] block_weak_sum = {{(WEAK_W - PAIR_W) {1'b0}}, pair_magnitude} * BLOCK_FACTOR;
+  wire [WEAK_W-1:0] window_in_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ih} * WINDOW_IN_FACTOR;
+  wire [WEAK_W-1:0] window_quad_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, qh} * WINDOW_QUAD_FACTOR;
+  wire bit_weak = synced && (bit_weak_sum < ab_weak);
+  wire block_weak = ten_periods && (block_weak_sum < ab_weak);
+  wire window_weak = no_bits && window_end && (window_in_sum < window_quad_sum);
+  wire weak_dump = track && (bit_weak || block_weak || window_weak);
 
-  assign lf_next  = bit_weak ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
+  assign lf_next  = weak_dump ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
   assign ok_next  = (lf_compare < lock_limit);
   assign bad_next = (lf_compare > loss_limit);
   assign lf_write = (state == ST_BLOCK) && cordic_done;
