@@ -263,7 +263,7 @@ Loop engine
 
 The engine is a sequencer over a shared multiplier, a shared CORDIC and one loop state register, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
 
-Each part of the algorithm is a module of its own. It decodes the sequencer's state and step, drives the multiplier's operands in its own steps and returns the next values of its loop state fields with a write enable. The top module selects the one operand set that is issued, because no two parts use the multiplier in the same step. The field positions of the state word are defined once, in ``sacq_trk_loop_state``, and every other module sees the fields by name. The state codes and the shared widths are in ``rtl/include/sacq_trk_loop_defs.vh``.
+Each part of the algorithm is a module of its own. It decodes the sequencer's state and step, drives the multiplier's operands in its own steps and returns the next values of its loop state fields with a write enable. The top module selects the one operand set that is issued, because no two parts use the multiplier in the same step. The field positions of the state word are defined once, in ``sacq_trk_loop_state``, and every other module sees the fields by name. The state codes, the shared widths and the factors of the weak tests are in ``rtl/include/sacq_trk_loop_defs.vh``.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +285,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_filter``
      - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the products that compare a block with its half-turned form, the block pair for vectoring, the test of a synchronized bit against ``AB``, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``
@@ -381,7 +381,7 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
-     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` for a synchronized bit with ``2 |IB| < AB``), ``ok`` and ``bad``
+     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``
    * - Update
      - 1
      - Lock counters and mode, bit synchronizer (which clears ``block_active`` when it synchronizes), data bit, C/N0 sums
