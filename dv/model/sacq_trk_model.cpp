@@ -321,6 +321,17 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     state.ih = state.ib;
     state.qh = state.qb;
   }
+
+  // ten-period window sums of the prompt magnitudes without data bits
+  if (state.no_bits) {
+    if (m % 10 == 0) {
+      state.ih = static_cast<int32_t>(magnitude(ip));
+      state.qh = static_cast<int32_t>(magnitude(qp));
+    } else {
+      state.ih = static_cast<int32_t>(state.ih + magnitude(ip));
+      state.qh = static_cast<int32_t>(state.qh + magnitude(qp));
+    }
+  }
   if (block_end && state.block_active) {
     state.block_active = false;
     // a bit change after the fifth period, when that gives the larger sum
@@ -339,8 +350,17 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     const int64_t error = int64_t{block_error(state.ib, state.qb)} << 8;
     state.lf = static_cast<int32_t>(wrap(state.lf + ((error - state.lf) >> shift), 24));
 
-    // a data bit whose in-phase sum is below half its summed magnitudes is noise or a phase beyond 60 degrees
-    if (was_synced && 2 * magnitude(state.ib) < state.ab) state.lf = 1 << 22;
+    // weak blocks in track restart the filter at a quarter turn
+    bool weak = false;
+    if (was_track) {
+      if (was_synced)
+        weak = 2 * magnitude(state.ib) < state.ab;
+      else if (ten_periods)
+        weak = 3 * magnitude(state.ib) < state.ab;
+      else
+        weak = m % 10 == 9 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
+    }
+    if (weak) state.lf = 1 << 22;
     state.ok = state.lf < lock_threshold << 14;
     state.bad = state.lf > loss_threshold << 14;
   }

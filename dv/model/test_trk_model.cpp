@@ -955,6 +955,130 @@ void test_lock_blocks() {
   }
 }
 
+// weak blocks of a channel in track before sync and without data bits
+void test_weak_blocks() {
+  // a margin of 255 keeps these channels from synchronizing
+  const Model::LoopConfig config = quiet_loop(kLockCfgReset, 0x00FFFFFF);
+  const int32_t locked = 20 << 14;
+  auto channel = [&](bool track, bool no_bits) {
+    Model::LoopState state;
+    Model::loop_seed(state, 0, no_bits);
+    state.track = track;
+    state.lf = locked;
+    return state;
+  };
+  struct Prompt {
+    int ip, qp;
+  };
+  auto block = [&](Model::LoopState& state, int first, const std::vector<Prompt>& prompts) {
+    Result result{};
+    for (size_t k = 0; k < prompts.size(); ++k)
+      result = loop_step(state, config, first + static_cast<int>(k), prompts[k].ip, prompts[k].qp);
+    return result;
+  };
+
+  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, and 3 x 1,000 is below AB = 4,000
+  const std::vector<Prompt> turned = {{2000, 2500}, {0, 0}, {0, 0}, {0, 0}, {0, 0},
+                                      {1000, -2500}, {500, 0}, {-500, 0}, {0, 0}, {0, 0}};
+  {
+    Model::LoopState state = channel(true, false);
+    const Result result = block(state, 0, turned);
+    check(state.ib == 1000 && state.qb == 5000 && state.ab == 4000 && state.lf == 1 << 22 && state.bad &&
+              !result.phase_lock,
+          "a 10-period block weak after the half-turned choice gives LF %.0f", state.lf);
+  }
+
+  // the same block in pull-in is filtered: D has 13 bits, so the scaling shifts by 7
+  {
+    Model::LoopState state = channel(false, false);
+    block(state, 0, turned);
+    const int64_t u = std::abs(vectoring(1000 << 7, 5000 << 7).angle);
+    check(std::fabs(u - std::atan2(5.0, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (1, 5) is %.0f", u);
+    check(state.lf == filtered(locked, u, 2) && !state.bad, "a weak block in pull-in is filtered, LF %.0f", state.lf);
+  }
+
+  // a bit change after the fifth period: B = 0 would be weak, D = (10,000, 0) with 14 bits is not
+  {
+    Model::LoopState state = channel(true, false);
+    std::vector<Prompt> edge;
+    for (int k = 0; k < 10; ++k) edge.push_back({k < 5 ? 1000 : -1000, 0});
+    block(state, 10, edge);
+    const int64_t u = std::abs(vectoring(10000 << 6, 0).angle);
+    check(u <= 8 && state.ib == 10000 && state.lf == filtered(locked, u, 2) && state.ok,
+          "a bit change after the fifth period gives LF %.0f", state.lf);
+  }
+
+  // B = D = (2,000, 0) keeps B, and 3 x 2,000 equals AB = 6,000, so the block is filtered
+  {
+    Model::LoopState state = channel(true, false);
+    const std::vector<Prompt> third = {{3000, 0}, {-1000, 0}, {0, 0}, {0, 0}, {0, 0},
+                                       {1000, 0}, {-1000, 0}, {0, 0}, {0, 0}, {0, 0}};
+    block(state, 0, third);
+    const int64_t u = std::abs(vectoring(2000 << 9, 0).angle);
+    check(state.ib == 2000 && state.ab == 6000 && state.lf == filtered(locked, u, 2),
+          "a block at exactly a third gives LF %.0f", state.lf);
+
+    // two more units of AB make it weak
+    std::vector<Prompt> over = third;
+    over[8] = {1, 0};
+    over[9] = {-1, 0};
+    block(state, 10, over);
+    check(state.ib == 2000 && state.ab == 6002 && state.lf == 1 << 22, "a block just below a third gives LF %.0f", state.lf);
+  }
+
+  // without data bits IH and QH sum |IP| and |QP| over m = 0 to 9 and 10 to 19, never the block's sums
+  {
+    Model::LoopState state = channel(false, true);
+    bool sums = true;
+    for (int m = 0; m < 13; ++m) {
+      const int sign = m % 2 ? -1 : 1;
+      loop_step(state, config, m, sign * (100 + m), -sign * (10 + m));
+      if (m == 0) sums = sums && state.ih == 100 && state.qh == 10;
+      if (m == 4) sums = sums && state.ih == 510 && state.qh == 60 && state.ib == 104;
+      if (m == 9) sums = sums && state.ih == 1045 && state.qh == 145;
+      if (m == 10) sums = sums && state.ih == 110 && state.qh == 20;
+    }
+    check(sums && state.ih == 333 && state.qh == 63, "window sums IH %.0f QH %.0f at m = 12", state.ih, state.qh);
+  }
+
+  // (1,000, 700) every period with data bit changes: IH = 10,000 and QH = 7,000 at m = 9 make it weak
+  {
+    const int64_t u = std::abs(vectoring(1000 << 10, 700 << 10).angle);
+    std::vector<Prompt> window;
+    for (int k = 0; k < 10; ++k) window.push_back(k % 2 ? Prompt{-1000, -700} : Prompt{1000, 700});
+    int64_t expected = locked;
+    for (int k = 0; k < 9; ++k) expected = filtered(expected, u, 5);
+
+    Model::LoopState state = channel(true, true);
+    std::vector<Prompt> head(window.begin(), window.begin() + 9);
+    block(state, 0, head);
+    check(state.lf == expected && state.ih == 9000 && state.qh == 6300, "no test before m = 9, LF %.0f expected %.0f",
+          state.lf, expected);
+    const Result result = loop_step(state, config, 9, -1000, -700);
+    check(state.lf == 1 << 22 && state.bad && !result.phase_lock, "a weak window without data bits gives LF %.0f",
+          state.lf);
+
+    Model::LoopState pulling = channel(false, true);
+    block(pulling, 0, window);
+    check(pulling.lf == filtered(expected, u, 5), "a weak window in pull-in is filtered, LF %.0f", pulling.lf);
+  }
+
+  // (900, 600): 2 x 9,000 equals 3 x 6,000 at m = 19 and is filtered, one more unit of QH at m = 3 makes it weak
+  {
+    const int64_t u = std::abs(vectoring(900 << 10, 600 << 10).angle);
+    Model::LoopState state = channel(true, true);
+    int64_t expected = locked;
+    for (int m = 10; m < 20; ++m) {
+      loop_step(state, config, m, 900, -600);
+      expected = filtered(expected, u, 5);
+    }
+    check(state.ih == 9000 && state.qh == 6000 && state.lf == expected, "a window at exactly 2/3 gives LF %.0f expected %.0f",
+          state.lf, expected);
+    for (int m = 0; m < 10; ++m) loop_step(state, config, m, 900, m == 3 ? 601 : 600);
+    check(state.qh == 6001 && state.lf == 1 << 22, "a window just below 2/3 gives LF %.0f", state.lf);
+  }
+}
+
 void test_lock_filter() {
   // thresholds 132 and 132 with shift 1, so one-period blocks shift by 4: a zero block moves LF a sixteenth
   // of the way to 2^22, and 132 x 2^14 = 2,162,688
@@ -1195,6 +1319,7 @@ int main() {
   test_same_cycle();
   test_hits();
   test_lock_blocks();
+  test_weak_blocks();
   test_lock_filter();
   test_fll_pair();
   test_cn0();
