@@ -146,6 +146,9 @@ module tb_trk_loop;
   int ch_sign[CH];
   int ch_edge[CH];
   int ch_dumps[CH];
+  int ch_made[CH];
+  int ch_removal_delay[CH];
+  int ch_removal[CH];
 
   // results in flight, a ring per channel
   logic [RES_W-1:0] expect_word[CH][RING];
@@ -179,11 +182,29 @@ module tb_trk_loop;
   int start_percent = 2;
   int stop_permille = 2;
   int gap_max = 200;
+  int removal_percent = 0;
+  int removals = 0;
+  int removal_max = 240;
+  int channel_limit = CH;
   int realistic_percent = 70;
   real rate_sigma = 0.005;
+  real phase_spread = 2.0 * PI;
 
   longint unsigned rng_state;
   string out_dir = ".";
+
+  // weak dumps in track, read from the lock unit only to show that the stimulus reaches them
+  int weak_bits = 0;
+  int weak_blocks = 0;
+  int weak_windows = 0;
+
+  always @(posedge gclk) begin
+    if (rst_n && dut.u_lock.lf_write && dut.u_lock.track) begin
+      if (dut.u_lock.bit_weak) weak_bits++;
+      if (dut.u_lock.block_weak) weak_blocks++;
+      if (dut.u_lock.window_weak) weak_windows++;
+    end
+  end
 
   function automatic void fail(string text);
     errors++;
@@ -263,7 +284,14 @@ module tb_trk_loop;
     real late;
     real sigma;
     int sums[6];
+    ch_made[c]++;
     if (ch_realistic[c]) begin
+      // the signal goes and only noise stays
+      if (ch_made[c] == ch_removal[c]) begin
+        ch_noise[c] = ch_amplitude[c] * (0.05 + 0.3 * uniform());
+        ch_amplitude[c] = 0.0;
+        removals++;
+      end
       if (ch_ms[c] == ch_edge[c] && chance(50)) ch_sign[c] = -ch_sign[c];
       ch_phase[c] += ch_rate[c];
       ch_rate[c] += 0.1 * rate_sigma * gaussian();
@@ -340,10 +368,15 @@ module tb_trk_loop;
     ch_edge[c] = random_range(0, MS_PER_BIT - 1);
     ch_sign[c] = 1;
     ch_amplitude[c] = 1000.0 + 60000.0 * uniform();
-    ch_phase[c] = 2.0 * PI * uniform();
+    ch_phase[c] = phase_spread * uniform();
     ch_rate[c] = chance(20) ? 10.0 * rate_sigma * gaussian() : rate_sigma * gaussian();
     ch_noise[c] = ch_amplitude[c] * (chance(20) ? 0.6 * uniform() : 0.08 * uniform());
     ch_code_error[c] = 0.2 * (uniform() - 0.5);
+    ch_made[c] = 0;
+    ch_removal[c] = -1;
+    ch_removal_delay[c] = -1;
+    if (removal_percent > 0 && chance(removal_percent))
+      ch_removal_delay[c] = random_range(1, removal_max);
     doppler_next[c*STEP_W+:STEP_W] = doppler;
     no_bits_next[c] = ch_no_bits[c];
     ch_state[c] = CH_STATE_STARTING;
@@ -508,6 +541,12 @@ module tb_trk_loop;
           expect_head[c] = (slot + 1) % RING;
           expect_count[c]--;
           if (expected[RES_TRACK_BIT]) tracks_seen++;
+          // a removal counts its dumps from the first result in track
+          if (expected[RES_TRACK_BIT] && ch_removal[c] < 0 && ch_removal_delay[c] > 0 &&
+              ch_state[c] == CH_STATE_RUNNING &&
+              int'(expected[RES_GEN_LSB+:GEN_W]) == ch_generation[c]) begin
+            ch_removal[c] = ch_made[c] + ch_removal_delay[c];
+          end
           if (expected[RES_SYNC_BIT]) syncs_seen++;
           if (expected[RES_BIT_VALID_BIT]) bits_seen++;
           // a lost channel stops, and its waiting dump goes with it
@@ -536,7 +575,8 @@ module tb_trk_loop;
       end
       case (ch_state[c])
         CH_STATE_IDLE: begin
-          if (activity && random_range(0, 999) < start_percent * 10) start_channel(c);
+          if (activity && c < channel_limit && random_range(0, 999) < start_percent * 10)
+            start_channel(c);
         end
         CH_STATE_RUNNING: begin
           if (stopping_all) begin
@@ -674,6 +714,8 @@ module tb_trk_loop;
     int phases;
     longint first_cycles;
     int waited;
+    int no_bits_base;
+    longint unsigned rng_base;
 
     if (!$value$plusargs("tb_seed=%d", seed)) seed = $urandom;
     rng_state = {seed, ~seed} | 64'h1;
@@ -723,6 +765,25 @@ module tb_trk_loop;
     stop_permille = 0;
     run(first_cycles / 2);
     stop_all();
+
+    // The same, with signals removed in track before and after bit sync and without data bits.
+    // The generator state is restored afterwards, so the later phases draw what they drew before.
+    rng_base = rng_state;
+    lock_time = {16'd60, 16'd2};
+    pull_in_cfg = {8'd0, 8'd4, 16'd200};
+    lock_cfg = LOCK_CFG_RESET;
+    removal_percent = 100;
+    no_bits_base = no_bits_percent;
+    no_bits_percent = 30;
+    channel_limit = 4;
+    phase_spread = 0.5;
+    run(first_cycles);
+    stop_all();
+    channel_limit = CH;
+    phase_spread = 2.0 * PI;
+    rng_state = rng_base;
+    removal_percent = 0;
+    no_bits_percent = no_bits_base;
     realistic_percent = 70;
     rate_sigma = 0.005;
 
@@ -763,11 +824,16 @@ module tb_trk_loop;
              results_checked, seeds, stops, losses, bursts);
     $display("tb_trk_loop: results in track %0d, synchronized %0d, with a bit %0d", tracks_seen,
              syncs_seen, bits_seen);
+    $display(
+        "tb_trk_loop: %0d signals removed, weak dumps in track %0d synchronized, %0d before bit sync, %0d without data bits",
+        removals, weak_bits, weak_blocks, weak_windows);
     $display("tb_trk_loop: worst dump %0d cycles from take to result, worst burst %0d cycles",
              worst_dump, worst_burst);
     $display("tb_trk_loop: %0d checks, %0d errors", checks, errors);
-    check(tracks_seen > 0 && syncs_seen > 0 && bits_seen > 0 && losses > 0 && stops > 0,
-          "a case class was not exercised");
+    check(
+        tracks_seen > 0 && syncs_seen > 0 && bits_seen > 0 && losses > 0 && stops > 0 &&
+              weak_bits > 0 && weak_blocks > 0 && weak_windows > 0,
+        "a case class was not exercised");
     if (errors > 0) $fatal(1, "tb_trk_loop: FAILED with %0d errors", errors);
     $display("tb_trk_loop: PASSED");
     $finish;
