@@ -40,14 +40,19 @@ struct Options {
 struct Plan {
   TrackSatellite satellite;
   bool software = false;
+  bool no_bits = false;
   double code_error_samples = 0.0;
   double doppler_error = 0.0;
+  // when set, the signal goes this long after the channel first reads track with PHASE_LOCK
+  double removal_ms = 0.0;
 };
 
 struct ChannelLog {
   uint64_t start_sample = 0;
   int64_t lock_sample = -1;
+  int64_t phase_lock_sample = -1;
   int64_t loss_sample = -1;
+  uint64_t off_sample = UINT64_MAX;
   int64_t sync_sample = -1;
   int position = -1;
   int expected_position = -1;
@@ -64,7 +69,11 @@ struct ChannelLog {
 class Bench {
  public:
   Bench(const Options& options, const std::vector<Plan>& plans, uint64_t seed)
-      : options_(options), plans_(plans), signal_(TrackConfig{}, satellites(plans), seed), logs_(plans.size()) {
+      : options_(options),
+        plans_(plans),
+        seed_(seed),
+        signal_(TrackConfig{}, satellites(plans), seed),
+        logs_(plans.size()) {
     buffer_.resize(kChunk);
     model_.record = true;
   }
@@ -106,6 +115,7 @@ class Bench {
 
   void start();
   void observe();
+  void remove(int index, uint64_t sample);
 
   const std::vector<ChannelLog>& logs() const { return logs_; }
   const TrackSignal& signal() const { return signal_; }
@@ -114,6 +124,7 @@ class Bench {
  private:
   const Options& options_;
   std::vector<Plan> plans_;
+  uint64_t seed_;
   TrackSignal signal_;
   Model model_;
   std::vector<uint8_t> buffer_;
@@ -143,7 +154,7 @@ void Bench::start() {
       const double chips = wrap_chips(signal_.code_phase(channel, start_sample)) + plan.code_error_samples / 16.0;
       const double doppler = signal_.doppler(channel, start_sample) + plan.doppler_error;
       const int64_t step = std::llround(doppler * kStepPerHz);
-      write(kStartG2, g2);
+      write(kStartG2, g2 | (plan.no_bits ? 1u << 16 : 0u));
       write(kStartSampleLo, static_cast<uint32_t>(start_sample));
       write(kStartSampleHi, static_cast<uint32_t>(start_sample >> 32));
       write(kStartCode, static_cast<uint32_t>(std::llround(chips * 4294967296.0)));
@@ -164,6 +175,7 @@ void Bench::start() {
       advance_to(model_.count() + 1);
     }
     logs_[index].start_sample = start_sample;
+    logs_[index].off_sample = plan.satellite.off_sample;
 
     // the channel's period 0 is the harness period around its middle
     const long first_period = signal_.epoch(channel, start_sample + kMs / 2);
@@ -188,6 +200,11 @@ void Bench::observe() {
   for (const CommitEvent& commit : m.commits) {
     ChannelLog& log = logs_[commit.channel];
     if (commit.result.track && log.lock_sample < 0) log.lock_sample = static_cast<int64_t>(commit.sample);
+    if (commit.result.track && commit.result.phase_lock && log.phase_lock_sample < 0) {
+      log.phase_lock_sample = static_cast<int64_t>(commit.sample);
+      const double delay = plans_[commit.channel].removal_ms;
+      if (delay > 0.0) remove(commit.channel, commit.sample + static_cast<uint64_t>(std::llround(delay * kMs)));
+    }
     if (commit.result.loss && log.loss_sample < 0) log.loss_sample = static_cast<int64_t>(commit.sample);
     if (commit.result.bit_sync && log.sync_sample < 0) {
       log.sync_sample = static_cast<int64_t>(commit.sample);
@@ -236,6 +253,20 @@ void Bench::observe() {
   }
 }
 
+// The signal is rebuilt with the satellite's new switch-off. Its noise and every
+// satellite depend only on the seed and the sample, so nothing before the
+// switch-off changes.
+void Bench::remove(int index, uint64_t sample) {
+  if (sample <= model_.count()) {
+    std::fprintf(stderr, "removal at sample %llu is already past\n", static_cast<unsigned long long>(sample));
+    std::exit(2);
+  }
+  std::vector<TrackSatellite> list = signal_.satellites();
+  list[index].off_sample = sample;
+  signal_ = TrackSignal(signal_.config(), list, seed_);
+  logs_[index].off_sample = sample;
+}
+
 // trials
 struct Figure {
   std::string name;
@@ -263,9 +294,9 @@ TrackSatellite satellite(Random& random, int prn, double cn0, double rate = 0.0)
   return s;
 }
 
-// runs of up to twelve channels, one satellite each, until trials are done
-template <typename Make, typename Judge>
-void runs(const Options& options, int trials, uint64_t length, Make make, Judge judge) {
+// runs of up to twelve channels, one satellite each, until trials are done; a run ends early once finished holds
+template <typename Make, typename Judge, typename Finished>
+void runs(const Options& options, int trials, uint64_t length, Make make, Judge judge, Finished finished) {
   for (int first = 0, run = 0; first < trials; first += kChannels, ++run) {
     const int size = std::min(kChannels, trials - first);
     Random random(options.seed * 1000003ULL + run);
@@ -277,10 +308,15 @@ void runs(const Options& options, int trials, uint64_t length, Make make, Judge 
     uint64_t end = 0;
     const uint64_t run_length = options.length_ms ? static_cast<uint64_t>(options.length_ms) * kMs : length;
     for (const ChannelLog& log : bench.logs()) end = std::max(end, log.start_sample + run_length);
-    bench.advance_to(end);
+    while (bench.count() < end && !finished(bench)) bench.advance_to(std::min(end, bench.count() + 50 * kMs));
     for (int index = 0; index < size; ++index) judge(bench, index, plans[index]);
     if (options.verbose) std::fprintf(stderr, "run %d seed %llu done\n", run, static_cast<unsigned long long>(options.seed + run));
   }
+}
+
+template <typename Make, typename Judge>
+void runs(const Options& options, int trials, uint64_t length, Make make, Judge judge) {
+  runs(options, trials, length, make, judge, [](const Bench&) { return false; });
 }
 
 double ms_since(int64_t sample, uint64_t origin) { return (static_cast<double>(sample) - static_cast<double>(origin)) / kMs; }
@@ -456,36 +492,122 @@ void cn0(const Options& options) {
   report("C/N0: worst error of a tracking channel (dB)", worst, "<= 1", worst <= 1.0);
 }
 
+enum class Removal { kAfterSync, kBeforeSync, kNoBits };
+
+// one kind of removal at one C/N0; a trial that never reads track, is lost before the removal or is
+// removed in the wrong synchronization state fails
+void loss_case(const Options& options, uint64_t seed, double level, Removal kind) {
+  const int trials = options.count ? options.count : 24;
+  const char* kind_name = kind == Removal::kAfterSync ? "after sync" : kind == Removal::kBeforeSync ? "before sync" : "no bits";
+  const std::string name = "loss " + std::to_string(static_cast<int>(level)) + " dB-Hz " + kind_name + ": ";
+  Options case_options = options;
+  case_options.seed = seed;
+  int in_time = 0, never = 0, early = 0, wrong_state = 0, removed = 0;
+  double worst = 0.0;
+
+  // a report is awaited for up to 3 s after the removal
+  const uint64_t wait = 3000 * kMs;
+  auto finished = [&](const Bench& bench) {
+    for (const ChannelLog& log : bench.logs())
+      if (log.loss_sample < 0 && (log.off_sample == UINT64_MAX || bench.count() < log.off_sample + wait)) return false;
+    return true;
+  };
+  runs(case_options, trials, kind == Removal::kAfterSync ? 2000 * kMs : 6500 * kMs,
+       [&](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], level);
+         if (kind == Removal::kAfterSync) {
+           plan.satellite.off_sample = kHitFirst + (1200 + 37 * index) * kMs;
+         } else {
+           plan.software = true;
+           plan.no_bits = kind == Removal::kNoBits;
+           plan.code_error_samples = -1.0 + 2.0 * random.uniform();
+           plan.doppler_error = -125.0 + 250.0 * random.uniform();
+           plan.removal_ms = 5.0 + 20.0 * random.uniform();
+         }
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         const int64_t tracked = kind == Removal::kAfterSync ? log.lock_sample : log.phase_lock_sample;
+         const bool reached = tracked >= 0 && log.off_sample != UINT64_MAX && static_cast<uint64_t>(tracked) < log.off_sample;
+         const bool lost_early = log.loss_sample >= 0 && static_cast<uint64_t>(log.loss_sample) < log.off_sample;
+         const bool synced = log.sync_sample >= 0 && static_cast<uint64_t>(log.sync_sample) <= log.off_sample;
+         const bool state_right = kind == Removal::kAfterSync ? synced : !synced;
+         const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, log.off_sample);
+         if (!reached) {
+           ++never;
+         } else if (lost_early) {
+           ++early;
+         } else {
+           ++removed;
+           worst = std::max(worst, delay);
+           if (!state_right) ++wrong_state;
+           if (state_right && delay <= 200.0) ++in_time;
+         }
+         if (options.verbose)
+           std::printf("%sprn %d: track %.0f ms, sync %.0f ms, removal %.0f ms, loss reported %.0f ms after the removal\n",
+                       name.c_str(), plan.satellite.prn, tracked < 0 ? -1.0 : ms_since(tracked, log.start_sample),
+                       log.sync_sample < 0 ? -1.0 : ms_since(log.sync_sample, log.start_sample),
+                       log.off_sample == UINT64_MAX ? -1.0 : ms_since(static_cast<int64_t>(log.off_sample), log.start_sample),
+                       delay);
+       },
+       finished);
+  std::printf("%s%d of %d never read track before the removal, %d lost before it, %d removed %s\n", name.c_str(), never,
+              trials, early, wrong_state, kind == Removal::kAfterSync ? "before sync" : "after sync");
+  report(name + "reported within 200 ms (trials)", in_time, "all " + std::to_string(trials), in_time == trials);
+  report(name + "slowest report (ms)", removed ? worst : 1e9, "<= 200", removed > 0 && worst <= 200.0);
+  report(name + "never reached track (trials)", never, "0", never == 0);
+}
+
+// channels started without data bits on a GPS signal: how many keep track for 10 s after reaching it
+void hold_no_bits(const Options& options, uint64_t seed) {
+  const int trials = options.count ? options.count : 24;
+  Options case_options = options;
+  case_options.seed = seed;
+  int kept = 0, locked = 0;
+  auto finished = [&](const Bench& bench) {
+    for (const ChannelLog& log : bench.logs())
+      if (log.loss_sample < 0 && (log.lock_sample < 0 || bench.count() < static_cast<uint64_t>(log.lock_sample) + 10000 * kMs))
+        return false;
+    return true;
+  };
+  runs(case_options, trials, 13100 * kMs,
+       [](Random& random, int index) {
+         Plan plan;
+         plan.satellite = satellite(random, kPrns[index], 35.0);
+         plan.software = true;
+         plan.no_bits = true;
+         plan.code_error_samples = -1.0 + 2.0 * random.uniform();
+         plan.doppler_error = -125.0 + 250.0 * random.uniform();
+         return plan;
+       },
+       [&](Bench& bench, int index, const Plan& plan) {
+         const ChannelLog& log = bench.logs()[index];
+         if (log.lock_sample >= 0) ++locked;
+         if (log.lock_sample >= 0 && log.loss_sample < 0 && bench.count() >= static_cast<uint64_t>(log.lock_sample) + 10000 * kMs)
+           ++kept;
+         if (options.verbose)
+           std::printf("no bits 35 dB-Hz prn %d: lock %.0f ms loss %.0f ms\n", plan.satellite.prn,
+                       log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
+                       log.loss_sample < 0 ? -1.0 : ms_since(log.loss_sample, log.start_sample));
+       },
+       finished);
+  std::printf("no bits 35 dB-Hz: %d of %d NO_BITS software starts reached track, %d of them kept it for 10 s (not a target)\n",
+              locked, trials, kept);
+}
+
+// seeds 10 apart from the suite's own, clear of the C/N0 suite's, which are 100 apart
 void loss(const Options& options) {
   const int trials = options.count ? options.count : 24;
-  for (const double level : {35.0, 45.0}) {
-    Options level_options = options;
-    level_options.seed = options.seed + (level > 40.0 ? 100 : 0);
-    int in_time = 0, early = 0;
-    double worst = 0.0;
-    runs(level_options, trials, 2000 * kMs,
-         [&](Random& random, int index) {
-           Plan plan;
-           plan.satellite = satellite(random, kPrns[index], level);
-           plan.satellite.off_sample = kHitFirst + (1200 + 37 * index) * kMs;
-           return plan;
-         },
-         [&](Bench& bench, int index, const Plan& plan) {
-           const ChannelLog& log = bench.logs()[index];
-           const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, plan.satellite.off_sample);
-           if (log.lock_sample >= 0 && delay >= 0.0 && delay <= 200.0) ++in_time;
-           if (delay < 0.0) ++early;
-           worst = std::max(worst, delay);
-           if (options.verbose)
-             std::printf("loss %.0f dB-Hz prn %d: lock %.0f ms, sync %.0f ms, loss reported %.0f ms after the switch-off\n",
-                         level, plan.satellite.prn, log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
-                         log.sync_sample < 0 ? -1.0 : ms_since(log.sync_sample, log.start_sample), delay);
-         });
-    const std::string name = "loss " + std::to_string(static_cast<int>(level)) + " dB-Hz: ";
-    std::printf("%s%d of %d lost before the switch-off\n", name.c_str(), early, trials);
-    report(name + "reported within 200 ms (%)", 100.0 * in_time / trials, "100", in_time == trials);
-    report(name + "slowest report (ms)", worst, "<= 200", worst <= 200.0);
+  if ((trials + kChannels - 1) / kChannels > 10) {
+    std::fprintf(stderr, "loss takes at most 120 trials a case, or its seeds would overlap\n");
+    std::exit(2);
   }
+  uint64_t seed = options.seed;
+  for (const Removal kind : {Removal::kAfterSync, Removal::kBeforeSync, Removal::kNoBits})
+    for (const double level : {35.0, 45.0}) loss_case(options, seed += 10, level, kind);
+  hold_no_bits(options, seed += 10);
 }
 
 // channels started on a satellite that is never on: how many reach track within PULL_IN_TIME
