@@ -537,11 +537,10 @@ A 10-period block may hold a data bit edge at an unknown period. When it closes,
 
 When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``u = |z|`` of ``vector(scale(a, b))``, the block's phase error in 2^-16 cycle (0 to 16,384), or ``u = 16,384`` when ``IB = QB = 0``. With ``s = LOCK_SHIFT`` for a block of 10 periods, ``s = SYNC_SHIFT`` for a block of 20 periods and ``s = min(LOCK_SHIFT + 3, 15)`` for a block of one period, the lock filter becomes ``LF' = LF + (((u << 8) - LF) >> s)`` (24-bit signed, never negative). A block that closes on a weak dump sets ``LF' = 2^22`` instead. Only a dump that finds the channel in track can be weak, and it is weak when
 
-- the channel is synchronized and the block it closes has ``2 |IB| < AB`` (``IB`` as summed, before any negation),
-- the channel has data bits, is not synchronized, and the 10-period block it closes has ``3 |IB| < AB`` (``IB`` after the choice of the half-turned sums, before any negation),
+- the channel has data bits and the block it closes has ``2 |IB| < AB`` (``IB`` before any negation, as summed for a synchronized channel and after the choice of the half-turned sums for a 10-period block),
 - the channel has no data bits, the dump has ``m = 9`` or ``m = 19`` and ``2 IH < 3 QH`` after this dump's window step.
 
-A channel without data bits uses ``IH`` and ``QH`` for window sums of ten periods: the dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization a bit edge can fall inside a 10-period block, and the half-turned choice keeps at least 0.6 of the block's amplitude wherever the edge falls, so there the test takes a third. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. A weak dump keeps ``bad`` set for several blocks, so a removed signal is reported within ``LOSS_TIME`` dumps and a few blocks. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
+A channel without data bits uses ``IH`` and ``QH`` for window sums of ten periods: the dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization a bit edge can fall inside a 10-period block, and the half-turned choice keeps at least 0.6 of the block's amplitude wherever the edge falls, so a strong signal still passes the same test. A block whose edge falls after its second, third, seventh or eighth period fails it more often as the C/N0 falls, and at 30 dB-Hz this loses some channels before their bit sync. A test at a third would keep more of them, but it would report a removed signal too late in several percent of removals before bit sync. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. A weak dump keeps ``bad`` set for several blocks, so a removed signal is reported within ``LOSS_TIME`` dumps and a few blocks. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 

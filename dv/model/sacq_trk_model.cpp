@@ -353,12 +353,10 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     // weak blocks in track restart the filter at a quarter turn
     bool weak = false;
     if (was_track) {
-      if (was_synced)
-        weak = 2 * magnitude(state.ib) < state.ab;
-      else if (ten_periods)
-        weak = 3 * magnitude(state.ib) < state.ab;
-      else
+      if (state.no_bits)
         weak = m % 10 == 9 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
+      else
+        weak = 2 * magnitude(state.ib) < state.ab;
     }
     if (weak) state.lf = 1 << 22;
     state.ok = state.lf < lock_threshold << 14;

@@ -977,7 +977,7 @@ void test_weak_blocks() {
     return result;
   };
 
-  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, and 3 x 1,000 is below AB = 4,000
+  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, and 2 x 1,000 is below AB = 4,000
   const std::vector<Prompt> turned = {{2000, 2500}, {0, 0}, {0, 0}, {0, 0}, {0, 0},
                                       {1000, -2500}, {500, 0}, {-500, 0}, {0, 0}, {0, 0}};
   {
@@ -1008,22 +1008,23 @@ void test_weak_blocks() {
           "a bit change after the fifth period gives LF %.0f", state.lf);
   }
 
-  // B = D = (2,000, 0) keeps B, and 3 x 2,000 equals AB = 6,000, so the block is filtered
+  // B = D = (2,000, 0) keeps B, and 2 x 2,000 equals AB = 4,000, so the block is filtered
   {
     Model::LoopState state = channel(true, false);
-    const std::vector<Prompt> third = {{3000, 0}, {-1000, 0}, {0, 0}, {0, 0}, {0, 0},
-                                       {1000, 0}, {-1000, 0}, {0, 0}, {0, 0}, {0, 0}};
-    block(state, 0, third);
+    const std::vector<Prompt> half = {{3000, 0}, {-1000, 0}, {0, 0}, {0, 0}, {0, 0},
+                                      {0, 0},    {0, 0},     {0, 0}, {0, 0}, {0, 0}};
+    block(state, 0, half);
     const int64_t u = std::abs(vectoring(2000 << 9, 0).angle);
-    check(state.ib == 2000 && state.ab == 6000 && state.lf == filtered(locked, u, 2),
-          "a block at exactly a third gives LF %.0f", state.lf);
+    check(state.ib == 2000 && state.ab == 4000 && state.lf == filtered(locked, u, 2),
+          "a 10-period block at exactly half gives LF %.0f", state.lf);
 
     // two more units of AB make it weak
-    std::vector<Prompt> over = third;
+    std::vector<Prompt> over = half;
     over[8] = {1, 0};
     over[9] = {-1, 0};
     block(state, 10, over);
-    check(state.ib == 2000 && state.ab == 6002 && state.lf == 1 << 22, "a block just below a third gives LF %.0f", state.lf);
+    check(state.ib == 2000 && state.ab == 4002 && state.lf == 1 << 22, "a 10-period block just below half gives LF %.0f",
+          state.lf);
   }
 
   // without data bits IH and QH sum |IP| and |QP| over m = 0 to 9 and 10 to 19, never the block's sums
