@@ -306,17 +306,25 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     block_start = m % 10 == 0;
     block_end = m % 10 == 9;
   }
+  const bool ten_periods = !state.no_bits && !was_synced;
   if (block_start) {
     state.ib = static_cast<int32_t>(ip);
     state.qb = static_cast<int32_t>(qp);
     state.ab = static_cast<uint32_t>(magnitude(ip));
     state.block_active = true;
+    if (ten_periods) {
+      state.imax = static_cast<int32_t>(std::max<int64_t>(0, ip));
+      state.imin = static_cast<int32_t>(std::min<int64_t>(0, ip));
+    }
   } else if (state.block_active) {
     state.ib = static_cast<int32_t>(wrap(state.ib + ip, 23));
     state.qb = static_cast<int32_t>(wrap(state.qb + qp, 23));
     state.ab = static_cast<uint32_t>((state.ab + magnitude(ip)) & 0x7fffff);
+    if (ten_periods) {
+      state.imax = std::max(state.imax, state.ib);
+      state.imin = std::min(state.imin, state.ib);
+    }
   }
-  const bool ten_periods = !state.no_bits && !was_synced;
   if (ten_periods && m % 10 == 4) {
     state.ih = state.ib;
     state.qh = state.qb;
@@ -334,6 +342,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   }
   if (block_end && state.block_active) {
     state.block_active = false;
+    const int64_t summed = state.ib;
     // a bit change after the fifth period, when that gives the larger sum
     if (ten_periods) {
       const int64_t di = 2 * int64_t{state.ih} - state.ib, dq = 2 * int64_t{state.qh} - state.qb;
@@ -353,10 +362,15 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     // weak blocks in track restart the filter at a quarter turn
     bool weak = false;
     if (was_track) {
-      if (state.no_bits)
+      if (state.no_bits) {
         weak = m % 10 == 9 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
-      else
-        weak = 2 * magnitude(state.ib) < state.ab;
+      } else if (ten_periods) {
+        // the largest in-phase sum of a sign change after any one period
+        const int64_t most = std::max(2 * int64_t{state.imax} - summed, summed - 2 * int64_t{state.imin});
+        weak = 3 * most < 2 * int64_t{state.ab};
+      } else {
+        weak = 2 * magnitude(summed) < state.ab;
+      }
     }
     if (weak) state.lf = 1 << 22;
     state.ok = state.lf < lock_threshold << 14;

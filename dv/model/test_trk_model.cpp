@@ -977,27 +977,127 @@ void test_weak_blocks() {
     return result;
   };
 
-  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, and 2 x 1,000 is below AB = 4,000
-  const std::vector<Prompt> turned = {{2000, 2500}, {0, 0}, {0, 0}, {0, 0}, {0, 0},
-                                      {1000, -2500}, {500, 0}, {-500, 0}, {0, 0}, {0, 0}};
-  {
-    Model::LoopState state = channel(true, false);
-    const Result result = block(state, 0, turned);
-    check(state.ib == 1000 && state.qb == 5000 && state.ab == 4000 && state.lf == 1 << 22 && state.bad &&
-              !result.phase_lock,
-          "a 10-period block weak after the half-turned choice gives LF %.0f", state.lf);
-  }
+  auto in_phase = [](const std::vector<int>& values) {
+    std::vector<Prompt> prompts;
+    for (const int value : values) prompts.push_back({value, 0});
+    return prompts;
+  };
 
-  // the same block in pull-in is filtered: D has 13 bits, so the scaling shifts by 7
+  // prefix extremes after seeding, at block starts and over a block
   {
     Model::LoopState state = channel(false, false);
-    block(state, 0, turned);
-    const int64_t u = std::abs(vectoring(1000 << 7, 5000 << 7).angle);
-    check(std::fabs(u - std::atan2(5.0, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (1, 5) is %.0f", u);
-    check(state.lf == filtered(locked, u, 2) && !state.bad, "a weak block in pull-in is filtered, LF %.0f", state.lf);
+    state.imax = 1234;
+    state.imin = -567;
+    Model::loop_seed(state, 0, false);
+    check(state.imax == 0 && state.imin == 0, "seeding clears IMAX and IMIN");
+
+    block(state, 0, in_phase({2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000}));
+    check(state.imax == 20000 && state.imin == 0, "IMAX %.0f IMIN %.0f after a constant block", state.imax, state.imin);
+    loop_step(state, config, 10, -300, 0);
+    check(state.imax == 0 && state.imin == -300, "a block start at m = 10 gives IMAX %.0f IMIN %.0f", state.imax,
+          state.imin);
+    loop_step(state, config, 11, 800, 0);
+    check(state.ib == 500 && state.imax == 500 && state.imin == -300, "IMAX %.0f IMIN %.0f after IB = 500", state.imax,
+          state.imin);
+    loop_step(state, config, 12, -1000, 0);
+    check(state.ib == -500 && state.imax == 500 && state.imin == -500, "IMAX %.0f IMIN %.0f after IB = -500",
+          state.imax, state.imin);
+    for (int m = 13; m < 20; ++m) loop_step(state, config, m, 0, 0);
+    loop_step(state, config, 0, 700, 0);
+    check(state.imax == 700 && state.imin == 0, "a block start at m = 0 gives IMAX %.0f IMIN %.0f", state.imax,
+          state.imin);
+
+    // only a channel with data bits before sync keeps them
+    Model::LoopState plain = channel(true, true);
+    block(plain, 0, in_phase({2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000}));
+    check(plain.imax == 0 && plain.imin == 0, "a channel without data bits keeps IMAX %.0f IMIN %.0f", plain.imax,
+          plain.imin);
   }
 
-  // a bit change after the fifth period: B = 0 would be weak, D = (10,000, 0) with 14 bits is not
+  // clean bit edges after periods 1, 3 and 8: M = AB = 10,000 wherever the edge falls, so none is weak
+  {
+    const int edges[3] = {1, 3, 8};
+    const int32_t high[3] = {1000, 3000, 8000};
+    const int32_t low[3] = {-8000, -4000, 0};
+    // chosen IB: B = -8,000 against D = 2,000, D = 6,000 against B = -4,000, B = 6,000 against D = 4,000
+    const int32_t chosen[3] = {-8000, 6000, 6000};
+    for (int k = 0; k < 3; ++k) {
+      std::vector<int> values;
+      for (int period = 0; period < 10; ++period) values.push_back(period < edges[k] ? 1000 : -1000);
+      Model::LoopState state = channel(true, false);
+      block(state, 0, in_phase(values));
+      // 8,000 and 6,000 have 13 bits
+      const int64_t u = std::abs(vectoring(int64_t{std::abs(chosen[k])} << 7, 0).angle);
+      check(state.imax == high[k] && state.imin == low[k] && state.ib == chosen[k] && state.ab == 10000 &&
+                state.lf == filtered(locked, u, 2) && state.ok,
+            "a bit edge after period %.0f gives LF %.0f", edges[k], state.lf);
+    }
+  }
+
+  // an edge after period 2 with noise: S = 500, 800, 200, 0, -500, -400, -1,100, -1,400, -1,000, -1,500,
+  // M = max(1,600 + 1,500, -1,500 + 3,000) = 3,100 and 3 M = 9,300 is not below 2 AB = 8,200, although
+  // 2 |IB| = 3,000 is below AB = 4,100
+  {
+    Model::LoopState state = channel(true, false);
+    const std::vector<Prompt> noisy = {{500, 200},   {300, -100}, {-600, 300}, {-200, -400}, {-500, 100},
+                                       {100, 0},     {-700, -200}, {-300, 300}, {400, -100},  {-500, 200}};
+    block(state, 0, noisy);
+    // B = (-1,500, 300) against D = (500, -100) keeps B, 11 bits
+    const int64_t u = std::abs(vectoring(1500 << 9, -300 << 9).angle);
+    check(state.imax == 800 && state.imin == -1500 && state.ib == -1500 && state.qb == 300 && state.ab == 4100 &&
+              state.lf == filtered(locked, u, 2),
+          "a noisy edge after period 2 gives LF %.0f", state.lf);
+  }
+
+  // a noise pair ahead of an edge after period 7: S = 1,500, 0, 1,000 to 5,000, 4,000, 3,000, 2,000, M from the
+  // summed IB = 2,000 is max(10,000 - 2,000, 2,000) = 8,000 and 3 M = 24,000 is not below 2 AB = 22,000; the
+  // chosen D = 4,000 in place of IB would give M = 6,000 and a weak block
+  {
+    Model::LoopState state = channel(true, false);
+    block(state, 0, in_phase({1500, -1500, 1000, 1000, 1000, 1000, 1000, -1000, -1000, -1000}));
+    // D = (4,000, 0) has 12 bits
+    const int64_t u = std::abs(vectoring(4000 << 8, 0).angle);
+    check(state.imax == 5000 && state.imin == 0 && state.ib == 4000 && state.ab == 11000 &&
+              state.lf == filtered(locked, u, 2),
+          "M takes IB as summed, LF %.0f", state.lf);
+  }
+
+  // noise-like signs: S = 700, 400, 900, 0, 200, 600, 0, 800, 700, 400, M = max(1,800 - 400, 400) = 1,400,
+  // and 3 M = 4,200 is below 2 AB = 9,600
+  const std::vector<Prompt> noise = in_phase({700, -300, 500, -900, 200, 400, -600, 800, -100, -300});
+  {
+    Model::LoopState state = channel(true, false);
+    const Result result = block(state, 0, noise);
+    check(state.imax == 900 && state.imin == 0 && state.ab == 4800 && state.lf == 1 << 22 && state.bad &&
+              !result.phase_lock,
+          "a block of noise-like signs gives LF %.0f", state.lf);
+  }
+
+  // the same block in pull-in is filtered: D = (0, 0) keeps B = (400, 0), 9 bits
+  {
+    Model::LoopState state = channel(false, false);
+    block(state, 0, noise);
+    const int64_t u = std::abs(vectoring(400 << 11, 0).angle);
+    check(state.ib == 400 && state.lf == filtered(locked, u, 2) && !state.bad, "a weak block in pull-in is filtered, LF %.0f",
+          state.lf);
+  }
+
+  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, S peaks at 3,500, and
+  // M = max(7,000 - 3,000, 3,000) = 4,000 against AB = 4,000 is not weak
+  {
+    Model::LoopState state = channel(true, false);
+    const std::vector<Prompt> turned = {{2000, 2500}, {0, 0}, {0, 0}, {0, 0}, {0, 0},
+                                        {1000, -2500}, {500, 0}, {-500, 0}, {0, 0}, {0, 0}};
+    block(state, 0, turned);
+    // D has 13 bits, so the scaling shifts by 7
+    const int64_t u = std::abs(vectoring(1000 << 7, 5000 << 7).angle);
+    check(std::fabs(u - std::atan2(5.0, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (1, 5) is %.0f", u);
+    check(state.ib == 1000 && state.qb == 5000 && state.ab == 4000 && state.imax == 3500 && state.imin == 0 &&
+              state.lf == filtered(locked, u, 2) && !state.bad,
+          "a half-turned block with M = AB gives LF %.0f", state.lf);
+  }
+
+  // a bit change after the fifth period: B = 0, D = (10,000, 0) with 14 bits, M = 10,000
   {
     Model::LoopState state = channel(true, false);
     std::vector<Prompt> edge;
@@ -1008,23 +1108,42 @@ void test_weak_blocks() {
           "a bit change after the fifth period gives LF %.0f", state.lf);
   }
 
-  // B = D = (2,000, 0) keeps B, and 2 x 2,000 equals AB = 4,000, so the block is filtered
+  // S = 1,000 to 6,000, 5,250, 4,500, 5,250, 6,000: M = 6,000 and AB = 9,000, so 3 M = 2 AB and the block is
+  // filtered, and B = 6,000 against D = 4,000 with 13 bits
   {
     Model::LoopState state = channel(true, false);
-    const std::vector<Prompt> half = {{3000, 0}, {-1000, 0}, {0, 0}, {0, 0}, {0, 0},
-                                      {0, 0},    {0, 0},     {0, 0}, {0, 0}, {0, 0}};
-    block(state, 0, half);
-    const int64_t u = std::abs(vectoring(2000 << 9, 0).angle);
-    check(state.ib == 2000 && state.ab == 4000 && state.lf == filtered(locked, u, 2),
-          "a 10-period block at exactly half gives LF %.0f", state.lf);
+    block(state, 0, in_phase({1000, 1000, 1000, 1000, 1000, 1000, -750, -750, 750, 750}));
+    const int64_t u = std::abs(vectoring(6000 << 7, 0).angle);
+    check(state.ib == 6000 && state.ab == 9000 && state.imax == 6000 && state.imin == 0 &&
+              state.lf == filtered(locked, u, 2),
+          "a 10-period block at 3 M = 2 AB gives LF %.0f", state.lf);
 
-    // two more units of AB make it weak
-    std::vector<Prompt> over = half;
-    over[8] = {1, 0};
-    over[9] = {-1, 0};
-    block(state, 10, over);
-    check(state.ib == 2000 && state.ab == 4002 && state.lf == 1 << 22, "a 10-period block just below half gives LF %.0f",
-          state.lf);
+    // -751 and 751 keep S between 4,499 and 6,000, so M = 6,000 and AB = 9,002 make it weak
+    block(state, 10, in_phase({1000, 1000, 1000, 1000, 1000, 1000, -751, -750, 751, 750}));
+    check(state.ib == 6000 && state.ab == 9002 && state.imax == 6000 && state.lf == 1 << 22,
+          "a 10-period block just past 3 M = 2 AB gives LF %.0f", state.lf);
+  }
+
+  // the dump at m = 9 that synchronizes judges the block it closes by M: bin 9 reaches 3 against a second
+  // of 1 for a margin of 2, S = 600, 1,000, 500, 200, 0, 700, 1,000, 1,100, 1,300, 500, M = 2,100, AB = 4,100
+  {
+    const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0002FFFF);
+    Model::LoopState state = channel(true, false);
+    state.histogram[9] = 2;
+    state.histogram[15] = 1;
+    state.best = 9;
+    state.best_count = 2;
+    state.second = 1;
+    const std::vector<int> values = {600, 400, -500, -300, -200, 700, 300, 100, 200, -800};
+    Result result{};
+    bool early = false;
+    for (int m = 0; m < 10; ++m) {
+      result = loop_step(state, syncing, m, values[m], 0);
+      early = early || (m < 9 && result.bit_sync);
+    }
+    check(!early && result.bit_sync && result.bit_position == 9 && !state.block_active && state.imax == 1300 &&
+              state.imin == 0 && state.ab == 4100 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
+          "the synchronizing dump at m = 9 closes a weak block, LF %.0f", state.lf);
   }
 
   // without data bits IH and QH sum |IP| and |QP| over m = 0 to 9 and 10 to 19, never the block's sums
