@@ -285,7 +285,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_filter``
      - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the in-phase prefix extremes of a 10-period block, the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``
@@ -313,7 +313,7 @@ The configuration inputs are read directly in every step, since the registers re
 State RAM
 ~~~~~~~~~
 
-The loop state of a channel is 598 bits, held as ten 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w``, word 8 is at ``96 + c`` and word 9 at ``112 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 640-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
+The loop state of a channel is 640 bits, held as ten 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w``, word 8 is at ``96 + c`` and word 9 at ``112 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 640-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
 
 .. list-table::
    :header-rows: 1
@@ -340,10 +340,12 @@ The loop state of a channel is 598 bits, held as ten 64-bit words in one ``sacq_
      - ``IB``, ``QB``, ``IH``, ``QH``, ``AB``
    * - [373:346], [418:374], [429:419], [437:430]
      - ``S1``, ``S2``, ``cn0_count``, ``CN0``
-   * - [597:438]
-     - Histogram, bin ``m`` at ``438 + 8 m``
+   * - [458:438], [479:459]
+     - ``IMAX``, ``-IMIN``
+   * - [639:480]
+     - Histogram, bin ``m`` at ``480 + 8 m``
 
-A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field, because the bin write of a millisecond above 19, which no channel sends, lands in the spare bits above it. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
+A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` is never negative and ``IMIN`` never positive, so both are held as 21-bit magnitudes, twice the range of the specification's 21-bit signed fields, so that a 10-period block of full-scale prompts (1,310,720) cannot wrap them, as the reference model does not. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
 The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
 
@@ -378,7 +380,7 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - ``D``
    * - Products
      - 19
-     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
+     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
      - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``

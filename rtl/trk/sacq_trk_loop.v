@@ -136,6 +136,8 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] ih;
   wire [  BLOCK_SUM_W-1:0] qh;
   wire [  BLOCK_SUM_W-1:0] ab;
+  wire [     PREFIX_W-1:0] imax;
+  wire [     PREFIX_W-1:0] imin;
   wire [    COUNTER_W-1:0] pull;
   wire [    COUNTER_W-1:0] lock_count;
   wire [    COUNTER_W-1:0] loss_count;
@@ -167,6 +169,8 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] ih_next;
   wire [  BLOCK_SUM_W-1:0] qh_next;
   wire [  BLOCK_SUM_W-1:0] ab_next;
+  wire [     PREFIX_W-1:0] imax_next;
+  wire [     PREFIX_W-1:0] imin_next;
   wire                     lf_write;
   wire [LOCK_FILTER_W-1:0] lf_next;
   wire                     ok_next;
@@ -223,6 +227,8 @@ module sacq_trk_loop (
       .ih               (ih),
       .qh               (qh),
       .ab               (ab),
+      .imax             (imax),
+      .imin             (imin),
       .pull             (pull),
       .lock_count       (lock_count),
       .loss_count       (loss_count),
@@ -253,6 +259,8 @@ module sacq_trk_loop (
       .ih_next          (ih_next),
       .qh_next          (qh_next),
       .ab_next          (ab_next),
+      .imax_next        (imax_next),
+      .imin_next        (imin_next),
       .lf_write         (lf_write),
       .lf_next          (lf_next),
       .ok_next          (ok_next),
@@ -414,6 +422,8 @@ module sacq_trk_loop (
       .ih               (ih),
       .qh               (qh),
       .ab               (ab),
+      .imax             (imax),
+      .imin             (imin),
       .synced           (synced),
       .no_bits          (no_bits),
       .best             (best),
@@ -434,6 +444,8 @@ module sacq_trk_loop (
       .ih_next          (ih_next),
       .qh_next          (qh_next),
       .ab_next          (ab_next),
+      .imax_next        (imax_next),
+      .imin_next        (imin_next),
       .close            (close),
       .block_x          (block_x),
       .block_y          (block_y),

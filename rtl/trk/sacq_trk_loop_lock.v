@@ -20,6 +20,8 @@ module sacq_trk_loop_lock (
     ih,
     qh,
     ab,
+    imax,
+    imin,
     synced,
     no_bits,
     best,
@@ -40,6 +42,8 @@ module sacq_trk_loop_lock (
     ih_next,
     qh_next,
     ab_next,
+    imax_next,
+    imin_next,
     close,
     block_x,
     block_y,
@@ -79,6 +83,7 @@ module sacq_trk_loop_lock (
   localparam integer WEAK_W = PAIR_W + WEAK_FACTOR_W;
   localparam [WEAK_W-1:0] BIT_FACTOR = WEAK_BIT_FACTOR[WEAK_W-1:0];
   localparam [WEAK_W-1:0] BLOCK_FACTOR = WEAK_BLOCK_FACTOR[WEAK_W-1:0];
+  localparam [WEAK_W-1:0] BLOCK_MAGNITUDE_FACTOR = WEAK_BLOCK_MAGNITUDE_FACTOR[WEAK_W-1:0];
   localparam [WEAK_W-1:0] WINDOW_IN_FACTOR = WEAK_WINDOW_IN_FACTOR[WEAK_W-1:0];
   localparam [WEAK_W-1:0] WINDOW_QUAD_FACTOR = WEAK_WINDOW_QUAD_FACTOR[WEAK_W-1:0];
 
@@ -103,6 +108,8 @@ module sacq_trk_loop_lock (
   input wire [BLOCK_SUM_W-1:0] ih;
   input wire [BLOCK_SUM_W-1:0] qh;
   input wire [BLOCK_SUM_W-1:0] ab;
+  input wire [PREFIX_W-1:0] imax;
+  input wire [PREFIX_W-1:0] imin;
   input wire synced;
   input wire no_bits;
   input wire [MS_W-1:0] best;
@@ -123,6 +130,8 @@ module sacq_trk_loop_lock (
   output wire [BLOCK_SUM_W-1:0] ih_next;
   output wire [BLOCK_SUM_W-1:0] qh_next;
   output wire [BLOCK_SUM_W-1:0] ab_next;
+  output wire [PREFIX_W-1:0] imax_next;
+  output wire [PREFIX_W-1:0] imin_next;
   output wire close;
   output wire [VALUE_W-1:0] block_x;
   output wire [VALUE_W-1:0] block_y;
@@ -187,6 +196,34 @@ module sacq_trk_loop_lock (
   assign ih_next = no_bits ? ih_window : half_copy ? ib_next : ih;
   assign qh_next = no_bits ? qh_window : half_copy ? qb_next : qh;
   assign block_active_next = block_running && !block_end;
+
+  // In-phase prefix extremes of a 10-period block. IMAX is never negative and IMIN never
+  // positive, so both are held as magnitudes (imin is -IMIN), which a full-scale block fits.
+  wire [BLOCK_SUM_W-1:0] imax_wide = {{(BLOCK_SUM_W - PREFIX_W) {1'b0}}, imax};
+  wire [BLOCK_SUM_W-1:0] imin_wide = {{(BLOCK_SUM_W - PREFIX_W) {1'b0}}, imin};
+  wire [BLOCK_SUM_W-1:0] ib_next_negated = -ib_next;
+  wire ib_next_negative = ib_next[BLOCK_SUM_W-1];
+  wire prefix_above = !ib_next_negative && (ib_next > imax_wide);
+  wire prefix_below = ib_next_negative && (ib_next_negated > imin_wide);
+  wire [PREFIX_W-1:0] ib_next_low = ib_next[PREFIX_W-1:0];
+  wire [PREFIX_W-1:0] ib_next_negated_low = ib_next_negated[PREFIX_W-1:0];
+  reg [PREFIX_W-1:0] imax_step;
+  reg [PREFIX_W-1:0] imin_step;
+
+  always @(*) begin
+    imax_step = imax;
+    imin_step = imin;
+    if (block_start) begin
+      imax_step = ib_next_negative ? {PREFIX_W{1'b0}} : ib_next_low;
+      imin_step = ib_next_negative ? ib_next_negated_low : {PREFIX_W{1'b0}};
+    end else if (block_active) begin
+      if (prefix_above) imax_step = ib_next_low;
+      if (prefix_below) imin_step = ib_next_negated_low;
+    end
+  end
+
+  assign imax_next   = ten_periods ? imax_step : imax;
+  assign imin_next   = ten_periods ? imin_step : imin;
   assign block_write = (state == ST_PRODUCTS) && (step == 5'd0);
 
   always @(posedge fe_gclk) begin
@@ -295,14 +332,20 @@ module sacq_trk_loop_lock (
 
   // a weak block in track restarts the filter at a quarter turn
   wire [BLOCK_SUM_W-1:0] ib_magnitude = ib[BLOCK_SUM_W-1] ? -ib : ib;
-  wire [PAIR_W-1:0] pair_magnitude = pair_i[PAIR_W-1] ? -pair_i : pair_i;
   wire [WEAK_W-1:0] ab_weak = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ab};
   wire [WEAK_W-1:0] bit_weak_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ib_magnitude} * BIT_FACTOR;
-  wire [WEAK_W-1:0] block_weak_sum = {{(WEAK_W - PAIR_W) {1'b0}}, pair_magnitude} * BLOCK_FACTOR;
+
+  // largest in-phase sum of one sign change after any period, M = max(2 IMAX - IB, IB - 2 IMIN)
+  wire [WEAK_W-1:0] ib_weak = {{(WEAK_W - BLOCK_SUM_W) {ib[BLOCK_SUM_W-1]}}, ib};
+  wire [WEAK_W-1:0] rise = ({{(WEAK_W - PREFIX_W) {1'b0}}, imax} << 1) - ib_weak;
+  wire [WEAK_W-1:0] fall = ({{(WEAK_W - PREFIX_W) {1'b0}}, imin} << 1) + ib_weak;
+  wire [WEAK_W-1:0] change_peak = (rise > fall) ? rise : fall;
+  wire [WEAK_W-1:0] block_weak_sum = change_peak * BLOCK_FACTOR;
+  wire [WEAK_W-1:0] block_weak_limit = ab_weak * BLOCK_MAGNITUDE_FACTOR;
   wire [WEAK_W-1:0] window_in_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ih} * WINDOW_IN_FACTOR;
   wire [WEAK_W-1:0] window_quad_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, qh} * WINDOW_QUAD_FACTOR;
   wire bit_weak = synced && (bit_weak_sum < ab_weak);
-  wire block_weak = ten_periods && (block_weak_sum < ab_weak);
+  wire block_weak = ten_periods && (block_weak_sum < block_weak_limit);
   wire window_weak = no_bits && window_end && (window_in_sum < window_quad_sum);
   wire weak_dump = track && (bit_weak || block_weak || window_weak);
 

@@ -26,6 +26,8 @@ module sacq_trk_loop_state (
     ih,
     qh,
     ab,
+    imax,
+    imin,
     pull,
     lock_count,
     loss_count,
@@ -56,6 +58,8 @@ module sacq_trk_loop_state (
     ih_next,
     qh_next,
     ab_next,
+    imax_next,
+    imin_next,
     lf_write,
     lf_next,
     ok_next,
@@ -129,7 +133,9 @@ module sacq_trk_loop_state (
   localparam integer S2_LSB = S1_LSB + CN0_S1_W;
   localparam integer CN0_COUNT_LSB = S2_LSB + CN0_S2_W;
   localparam integer CN0_LSB = CN0_COUNT_LSB + COUNT_CN0_W;
-  localparam integer HIST_LSB = CN0_LSB + CN0_W;
+  localparam integer IMAX_LSB = CN0_LSB + CN0_W;
+  localparam integer IMIN_LSB = IMAX_LSB + PREFIX_W;
+  localparam integer HIST_LSB = IMIN_LSB + PREFIX_W;
 
   input wire fe_gclk;
   input wire fe_rst_n;
@@ -160,6 +166,8 @@ module sacq_trk_loop_state (
   output wire [BLOCK_SUM_W-1:0] ih;
   output wire [BLOCK_SUM_W-1:0] qh;
   output wire [BLOCK_SUM_W-1:0] ab;
+  output wire [PREFIX_W-1:0] imax;
+  output wire [PREFIX_W-1:0] imin;
   output wire [COUNTER_W-1:0] pull;
   output wire [COUNTER_W-1:0] lock_count;
   output wire [COUNTER_W-1:0] loss_count;
@@ -192,6 +200,8 @@ module sacq_trk_loop_state (
   input wire [BLOCK_SUM_W-1:0] ih_next;
   input wire [BLOCK_SUM_W-1:0] qh_next;
   input wire [BLOCK_SUM_W-1:0] ab_next;
+  input wire [PREFIX_W-1:0] imax_next;
+  input wire [PREFIX_W-1:0] imin_next;
   input wire lf_write;
   input wire [LOCK_FILTER_W-1:0] lf_next;
   input wire ok_next;
@@ -235,6 +245,8 @@ module sacq_trk_loop_state (
   assign ih = loop_reg[IH_LSB+:BLOCK_SUM_W];
   assign qh = loop_reg[QH_LSB+:BLOCK_SUM_W];
   assign ab = loop_reg[AB_LSB+:BLOCK_SUM_W];
+  assign imax = loop_reg[IMAX_LSB+:PREFIX_W];
+  assign imin = loop_reg[IMIN_LSB+:PREFIX_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
   assign lock_count = loop_reg[LOCK_COUNT_LSB+:COUNTER_W];
   assign loss_count = loop_reg[LOSS_COUNT_LSB+:COUNTER_W];
@@ -372,6 +384,8 @@ module sacq_trk_loop_state (
       loop_reg[IH_LSB+:BLOCK_SUM_W] <= ih_next;
       loop_reg[QH_LSB+:BLOCK_SUM_W] <= qh_next;
       loop_reg[AB_LSB+:BLOCK_SUM_W] <= ab_next;
+      loop_reg[IMAX_LSB+:PREFIX_W] <= imax_next;
+      loop_reg[IMIN_LSB+:PREFIX_W] <= imin_next;
     end
     if (lf_write) begin
       loop_reg[LF_LSB+:LOCK_FILTER_W] <= lf_next;
@@ -388,8 +402,8 @@ module sacq_trk_loop_state (
       loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
       loop_reg[TRACK_BIT] <= track_next;
     end
-    // A millisecond above the last bin, which no channel sends, writes the
-    // spare bits above the histogram, so no field may be placed there.
+    // The histogram ends at the top of the state word, so the write of a
+    // millisecond above the last bin, which no channel sends, is dropped.
     if (sync_write) begin
       loop_reg[HIST_LSB+bin_index*HIST_W+:HIST_W] <= bin_next;
       loop_reg[BEST_LSB+:MS_W] <= best_next;
