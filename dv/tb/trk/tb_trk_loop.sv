@@ -184,7 +184,7 @@ module tb_trk_loop;
   int gap_max = 200;
   int removal_percent = 0;
   int removals = 0;
-  int removal_max = 240;
+  int removal_max = 320;
   int channel_limit = CH;
   int realistic_percent = 70;
   real rate_sigma = 0.005;
