@@ -955,6 +955,250 @@ void test_lock_blocks() {
   }
 }
 
+// weak blocks of a channel in track before sync and without data bits
+void test_weak_blocks() {
+  // a margin of 255 keeps these channels from synchronizing
+  const Model::LoopConfig config = quiet_loop(kLockCfgReset, 0x00FFFFFF);
+  const int32_t locked = 20 << 14;
+  auto channel = [&](bool track, bool no_bits) {
+    Model::LoopState state;
+    Model::loop_seed(state, 0, no_bits);
+    state.track = track;
+    state.lf = locked;
+    return state;
+  };
+  struct Prompt {
+    int ip, qp;
+  };
+  auto block = [&](Model::LoopState& state, int first, const std::vector<Prompt>& prompts) {
+    Result result{};
+    for (size_t k = 0; k < prompts.size(); ++k)
+      result = loop_step(state, config, first + static_cast<int>(k), prompts[k].ip, prompts[k].qp);
+    return result;
+  };
+
+  auto in_phase = [](const std::vector<int>& values) {
+    std::vector<Prompt> prompts;
+    for (const int value : values) prompts.push_back({value, 0});
+    return prompts;
+  };
+
+  // prefix extremes after seeding, at block starts and over a block
+  {
+    Model::LoopState state = channel(false, false);
+    state.imax = 1234;
+    state.imin = -567;
+    Model::loop_seed(state, 0, false);
+    check(state.imax == 0 && state.imin == 0, "seeding clears IMAX and IMIN");
+
+    block(state, 0, in_phase({2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000}));
+    check(state.imax == 20000 && state.imin == 0, "IMAX %.0f IMIN %.0f after a constant block", state.imax, state.imin);
+    loop_step(state, config, 10, -300, 0);
+    check(state.imax == 0 && state.imin == -300, "a block start at m = 10 gives IMAX %.0f IMIN %.0f", state.imax,
+          state.imin);
+    loop_step(state, config, 11, 800, 0);
+    check(state.ib == 500 && state.imax == 500 && state.imin == -300, "IMAX %.0f IMIN %.0f after IB = 500", state.imax,
+          state.imin);
+    loop_step(state, config, 12, -1000, 0);
+    check(state.ib == -500 && state.imax == 500 && state.imin == -500, "IMAX %.0f IMIN %.0f after IB = -500",
+          state.imax, state.imin);
+    for (int m = 13; m < 20; ++m) loop_step(state, config, m, 0, 0);
+    loop_step(state, config, 0, 700, 0);
+    check(state.imax == 700 && state.imin == 0, "a block start at m = 0 gives IMAX %.0f IMIN %.0f", state.imax,
+          state.imin);
+
+    // only a channel with data bits before sync keeps them
+    Model::LoopState plain = channel(true, true);
+    block(plain, 0, in_phase({2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000}));
+    check(plain.imax == 0 && plain.imin == 0, "a channel without data bits keeps IMAX %.0f IMIN %.0f", plain.imax,
+          plain.imin);
+  }
+
+  // clean bit edges after periods 1, 3 and 8: M = AB = 10,000 wherever the edge falls, so none is weak
+  {
+    const int edges[3] = {1, 3, 8};
+    const int32_t high[3] = {1000, 3000, 8000};
+    const int32_t low[3] = {-8000, -4000, 0};
+    // chosen IB: B = -8,000 against D = 2,000, D = 6,000 against B = -4,000, B = 6,000 against D = 4,000
+    const int32_t chosen[3] = {-8000, 6000, 6000};
+    for (int k = 0; k < 3; ++k) {
+      std::vector<int> values;
+      for (int period = 0; period < 10; ++period) values.push_back(period < edges[k] ? 1000 : -1000);
+      Model::LoopState state = channel(true, false);
+      block(state, 0, in_phase(values));
+      // 8,000 and 6,000 have 13 bits
+      const int64_t u = std::abs(vectoring(int64_t{std::abs(chosen[k])} << 7, 0).angle);
+      check(state.imax == high[k] && state.imin == low[k] && state.ib == chosen[k] && state.ab == 10000 &&
+                state.lf == filtered(locked, u, 2) && state.ok,
+            "a bit edge after period %.0f gives LF %.0f", edges[k], state.lf);
+    }
+  }
+
+  // an edge after period 2 with noise: S = 500, 800, 200, 0, -500, -400, -1,100, -1,400, -1,000, -1,500,
+  // M = max(1,600 + 1,500, -1,500 + 3,000) = 3,100 and 3 M = 9,300 is not below 2 AB = 8,200, although
+  // 2 |IB| = 3,000 is below AB = 4,100
+  {
+    Model::LoopState state = channel(true, false);
+    const std::vector<Prompt> noisy = {{500, 200},   {300, -100}, {-600, 300}, {-200, -400}, {-500, 100},
+                                       {100, 0},     {-700, -200}, {-300, 300}, {400, -100},  {-500, 200}};
+    block(state, 0, noisy);
+    // B = (-1,500, 300) against D = (500, -100) keeps B, 11 bits
+    const int64_t u = std::abs(vectoring(1500 << 9, -300 << 9).angle);
+    check(state.imax == 800 && state.imin == -1500 && state.ib == -1500 && state.qb == 300 && state.ab == 4100 &&
+              state.lf == filtered(locked, u, 2),
+          "a noisy edge after period 2 gives LF %.0f", state.lf);
+  }
+
+  // a noise pair ahead of an edge after period 7: S = 1,500, 0, 1,000 to 5,000, 4,000, 3,000, 2,000, M from the
+  // summed IB = 2,000 is max(10,000 - 2,000, 2,000) = 8,000 and 3 M = 24,000 is not below 2 AB = 22,000; the
+  // chosen D = 4,000 in place of IB would give M = 6,000 and a weak block
+  {
+    Model::LoopState state = channel(true, false);
+    block(state, 0, in_phase({1500, -1500, 1000, 1000, 1000, 1000, 1000, -1000, -1000, -1000}));
+    // D = (4,000, 0) has 12 bits
+    const int64_t u = std::abs(vectoring(4000 << 8, 0).angle);
+    check(state.imax == 5000 && state.imin == 0 && state.ib == 4000 && state.ab == 11000 &&
+              state.lf == filtered(locked, u, 2),
+          "M takes IB as summed, LF %.0f", state.lf);
+  }
+
+  // noise-like signs: S = 700, 400, 900, 0, 200, 600, 0, 800, 700, 400, M = max(1,800 - 400, 400) = 1,400,
+  // and 3 M = 4,200 is below 2 AB = 9,600
+  const std::vector<Prompt> noise = in_phase({700, -300, 500, -900, 200, 400, -600, 800, -100, -300});
+  {
+    Model::LoopState state = channel(true, false);
+    const Result result = block(state, 0, noise);
+    check(state.imax == 900 && state.imin == 0 && state.ab == 4800 && state.lf == 1 << 22 && state.bad &&
+              !result.phase_lock,
+          "a block of noise-like signs gives LF %.0f", state.lf);
+  }
+
+  // the same block in pull-in is filtered: D = (0, 0) keeps B = (400, 0), 9 bits
+  {
+    Model::LoopState state = channel(false, false);
+    block(state, 0, noise);
+    const int64_t u = std::abs(vectoring(400 << 11, 0).angle);
+    check(state.ib == 400 && state.lf == filtered(locked, u, 2) && !state.bad, "a weak block in pull-in is filtered, LF %.0f",
+          state.lf);
+  }
+
+  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, S peaks at 3,500, and
+  // M = max(7,000 - 3,000, 3,000) = 4,000 against AB = 4,000 is not weak
+  {
+    Model::LoopState state = channel(true, false);
+    const std::vector<Prompt> turned = {{2000, 2500}, {0, 0}, {0, 0}, {0, 0}, {0, 0},
+                                        {1000, -2500}, {500, 0}, {-500, 0}, {0, 0}, {0, 0}};
+    block(state, 0, turned);
+    // D has 13 bits, so the scaling shifts by 7
+    const int64_t u = std::abs(vectoring(1000 << 7, 5000 << 7).angle);
+    check(std::fabs(u - std::atan2(5.0, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (1, 5) is %.0f", u);
+    check(state.ib == 1000 && state.qb == 5000 && state.ab == 4000 && state.imax == 3500 && state.imin == 0 &&
+              state.lf == filtered(locked, u, 2) && !state.bad,
+          "a half-turned block with M = AB gives LF %.0f", state.lf);
+  }
+
+  // a bit change after the fifth period: B = 0, D = (10,000, 0) with 14 bits, M = 10,000
+  {
+    Model::LoopState state = channel(true, false);
+    std::vector<Prompt> edge;
+    for (int k = 0; k < 10; ++k) edge.push_back({k < 5 ? 1000 : -1000, 0});
+    block(state, 10, edge);
+    const int64_t u = std::abs(vectoring(10000 << 6, 0).angle);
+    check(u <= 8 && state.ib == 10000 && state.lf == filtered(locked, u, 2) && state.ok,
+          "a bit change after the fifth period gives LF %.0f", state.lf);
+  }
+
+  // S = 1,000 to 6,000, 5,250, 4,500, 5,250, 6,000: M = 6,000 and AB = 9,000, so 3 M = 2 AB and the block is
+  // filtered, and B = 6,000 against D = 4,000 with 13 bits
+  {
+    Model::LoopState state = channel(true, false);
+    block(state, 0, in_phase({1000, 1000, 1000, 1000, 1000, 1000, -750, -750, 750, 750}));
+    const int64_t u = std::abs(vectoring(6000 << 7, 0).angle);
+    check(state.ib == 6000 && state.ab == 9000 && state.imax == 6000 && state.imin == 0 &&
+              state.lf == filtered(locked, u, 2),
+          "a 10-period block at 3 M = 2 AB gives LF %.0f", state.lf);
+
+    // -751 and 751 keep S between 4,499 and 6,000, so M = 6,000 and AB = 9,002 make it weak
+    block(state, 10, in_phase({1000, 1000, 1000, 1000, 1000, 1000, -751, -750, 751, 750}));
+    check(state.ib == 6000 && state.ab == 9002 && state.imax == 6000 && state.lf == 1 << 22,
+          "a 10-period block just past 3 M = 2 AB gives LF %.0f", state.lf);
+  }
+
+  // the dump at m = 9 that synchronizes judges the block it closes by M: bin 9 reaches 3 against a second
+  // of 1 for a margin of 2, S = 600, 1,000, 500, 200, 0, 700, 1,000, 1,100, 1,300, 500, M = 2,100, AB = 4,100
+  {
+    const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0002FFFF);
+    Model::LoopState state = channel(true, false);
+    state.histogram[9] = 2;
+    state.histogram[15] = 1;
+    state.best = 9;
+    state.best_count = 2;
+    state.second = 1;
+    const std::vector<int> values = {600, 400, -500, -300, -200, 700, 300, 100, 200, -800};
+    Result result{};
+    bool early = false;
+    for (int m = 0; m < 10; ++m) {
+      result = loop_step(state, syncing, m, values[m], 0);
+      early = early || (m < 9 && result.bit_sync);
+    }
+    check(!early && result.bit_sync && result.bit_position == 9 && !state.block_active && state.imax == 1300 &&
+              state.imin == 0 && state.ab == 4100 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
+          "the synchronizing dump at m = 9 closes a weak block, LF %.0f", state.lf);
+  }
+
+  // without data bits IH and QH sum |IP| and |QP| over m = 0 to 9 and 10 to 19, never the block's sums
+  {
+    Model::LoopState state = channel(false, true);
+    bool sums = true;
+    for (int m = 0; m < 13; ++m) {
+      const int sign = m % 2 ? -1 : 1;
+      loop_step(state, config, m, sign * (100 + m), -sign * (10 + m));
+      if (m == 0) sums = sums && state.ih == 100 && state.qh == 10;
+      if (m == 4) sums = sums && state.ih == 510 && state.qh == 60 && state.ib == 104;
+      if (m == 9) sums = sums && state.ih == 1045 && state.qh == 145;
+      if (m == 10) sums = sums && state.ih == 110 && state.qh == 20;
+    }
+    check(sums && state.ih == 333 && state.qh == 63, "window sums IH %.0f QH %.0f at m = 12", state.ih, state.qh);
+  }
+
+  // (1,000, 700) every period with data bit changes: IH = 10,000 and QH = 7,000 at m = 9 make it weak
+  {
+    const int64_t u = std::abs(vectoring(1000 << 10, 700 << 10).angle);
+    std::vector<Prompt> window;
+    for (int k = 0; k < 10; ++k) window.push_back(k % 2 ? Prompt{-1000, -700} : Prompt{1000, 700});
+    int64_t expected = locked;
+    for (int k = 0; k < 9; ++k) expected = filtered(expected, u, 5);
+
+    Model::LoopState state = channel(true, true);
+    std::vector<Prompt> head(window.begin(), window.begin() + 9);
+    block(state, 0, head);
+    check(state.lf == expected && state.ih == 9000 && state.qh == 6300, "no test before m = 9, LF %.0f expected %.0f",
+          state.lf, expected);
+    const Result result = loop_step(state, config, 9, -1000, -700);
+    check(state.lf == 1 << 22 && state.bad && !result.phase_lock, "a weak window without data bits gives LF %.0f",
+          state.lf);
+
+    Model::LoopState pulling = channel(false, true);
+    block(pulling, 0, window);
+    check(pulling.lf == filtered(expected, u, 5), "a weak window in pull-in is filtered, LF %.0f", pulling.lf);
+  }
+
+  // (900, 600): 2 x 9,000 equals 3 x 6,000 at m = 19 and is filtered, one more unit of QH at m = 3 makes it weak
+  {
+    const int64_t u = std::abs(vectoring(900 << 10, 600 << 10).angle);
+    Model::LoopState state = channel(true, true);
+    int64_t expected = locked;
+    for (int m = 10; m < 20; ++m) {
+      loop_step(state, config, m, 900, -600);
+      expected = filtered(expected, u, 5);
+    }
+    check(state.ih == 9000 && state.qh == 6000 && state.lf == expected, "a window at exactly 2/3 gives LF %.0f expected %.0f",
+          state.lf, expected);
+    for (int m = 0; m < 10; ++m) loop_step(state, config, m, 900, m == 3 ? 601 : 600);
+    check(state.qh == 6001 && state.lf == 1 << 22, "a window just below 2/3 gives LF %.0f", state.lf);
+  }
+}
+
 void test_lock_filter() {
   // thresholds 132 and 132 with shift 1, so one-period blocks shift by 4: a zero block moves LF a sixteenth
   // of the way to 2^22, and 132 x 2^14 = 2,162,688
@@ -1195,6 +1439,7 @@ int main() {
   test_same_cycle();
   test_hits();
   test_lock_blocks();
+  test_weak_blocks();
   test_lock_filter();
   test_fll_pair();
   test_cn0();
