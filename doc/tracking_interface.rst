@@ -531,7 +531,7 @@ The lock detector works on the prompt summed coherently over a block of periods,
      - ``m = BIT_POSITION``
      - ``m = (BIT_POSITION + 19) mod 20``
 
-A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and every dump of its block keeps the extremes of the in-phase prefix sums: the dump that starts the block sets ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and every other dump sets ``IMAX = max(IMAX, IB)`` and ``IMIN = min(IMIN, IB)`` with the new ``IB`` (``IH`` and ``QH`` 23-bit signed, ``IMAX`` and ``IMIN`` 21-bit signed, which a 10-period block cannot exceed). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
+A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and every dump of its block keeps the extremes of the in-phase prefix sums: the dump that starts the block sets ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and every other dump sets ``IMAX = max(IMAX, IB)`` and ``IMIN = min(IMIN, IB)`` with the new ``IB`` (``IH`` and ``QH`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 21-bit magnitudes, which ten prompts at full scale cannot exceed). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
 
 A 10-period block may hold a data bit edge at an unknown period. When it closes, its sums are compared with the sums that a bit change after the fifth period would give, ``DI = 2 IH - IB`` and ``DQ = 2 QH - QB``, and when ``DI^2 + DQ^2 > IB^2 + QB^2`` the block takes ``(IB, QB) = (DI, DQ)`` (48-bit unsigned squares, 24-bit signed ``DI`` and ``DQ``). A bit edge then costs at most half of the block's amplitude, and on noise alone the choice by magnitude leaves the phase error as evenly spread as before. Blocks of 1 and 20 periods are taken as they are.
 
