@@ -343,5 +343,5 @@ The weak tests that report the loss of a channel in track before bit sync and wi
    * - LT-06
      - The width of ``IH`` and ``QH`` was not given, and their window sums reach 982,140, so a 20-bit field wraps on a strong input.
      - medium
-     - ``IH`` and ``QH`` are 23-bit signed and ``IMAX`` and ``IMIN`` 21-bit signed.
+     - ``IH`` and ``QH`` are 23-bit signed, and ``IMAX`` and ``IMIN`` are held as 21-bit magnitudes.
      - ``trk_loop_unit``
