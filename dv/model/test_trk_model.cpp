@@ -1043,7 +1043,7 @@ void test_weak_blocks() {
                                        {100, 0},     {-700, -200}, {-300, 300}, {400, -100},  {-500, 200}};
     block(state, 0, noisy);
     // B = (-1,500, 300) against D = (500, -100) keeps B, 11 bits
-    const int64_t u = std::abs(vectoring(1500 << 9, -300 << 9).angle);
+    const int64_t u = std::abs(vectoring(1500 << 9, -(300 << 9)).angle);
     check(state.imax == 800 && state.imin == -1500 && state.ib == -1500 && state.qb == 300 && state.ab == 4100 &&
               state.lf == filtered(locked, u, 2),
           "a noisy edge after period 2 gives LF %.0f", state.lf);
