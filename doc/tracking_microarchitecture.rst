@@ -396,7 +396,7 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - 11
      - Ten word writes, then ``res_valid``
 
-Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 121 cycles from its grant to its ``res_valid`` cycle, 137 when it closes a block, 132 when it makes an estimate and 148 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 146 cycles after ``take``. A start occupies 13 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 148 + 4 = 1,780 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,519 cycles (``make test TESTS=trk_loop_unit``), and with every channel started without data bits, so that every dump closes a block, 1,647 cycles (``make sim TB=tb_trk_loop TOP=tb_trk_loop SEED=2 PLUSARGS=+no_bits_percent=100``, which then fails its own check that bit sync was exercised).
+Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 121 cycles from its grant to its ``res_valid`` cycle, 137 when it closes a block, 132 when it makes an estimate and 148 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 146 cycles after ``take``. A start occupies 13 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 148 + 4 = 1,780 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,779 cycles, and its closing bursts, in which every channel has no data bits so that every dump closes a block, take 1,647 cycles each (``make test TESTS=trk_loop_unit``).
 
 Power
 -----
