@@ -318,12 +318,12 @@ The weak tests that report the loss of a channel in track before bit sync and wi
    * - LT-01
      - A channel with data bits in track before bit sync, signal removed at 35 or 45 dB-Hz. Noise makes only 41% of the 10-period blocks weak, so ``bad`` drops out between them and about 9% of the losses are reported after 200 ms (worst about 500 ms).
      - high
-     - The test takes the extremes of the block's in-phase prefix sums, which find the one bit edge wherever it falls, and is weak when ``3 M < 2 AB``. Noise makes 58% of the blocks weak.
+     - The test takes the extremes of the block's in-phase prefix sums, which find the one bit edge wherever it falls, and is weak when ``3 M < 2 AB``. In a Monte Carlo of Gaussian prompts noise makes 58% of the blocks weak, and the reference model reports every such loss of ``make tracking`` within 149 ms.
      - ``make tracking`` (loss before bit sync), ``trk_loss_short``
    * - LT-02
      - The same channel at 30 dB-Hz with its bit edge after the second or third period of a block. The half-turned sums keep 0.6 of the amplitude, so 5.6% of the blocks that hold a bit change are weak and the channel can be lost.
      - medium
-     - With the prefix extremes the false rate is about 1.2% of blocks wherever the edge falls.
+     - With the prefix extremes the same Monte Carlo reads about 1.2% of the blocks at 30 dB-Hz as weak wherever the edge falls. The reference model on a development seed read 2.2% of its blocks in track before bit sync as weak, slipping channels included, and the hold at 30 dB-Hz stays a listed miss.
      - ``make tracking`` (hold at 30 dB-Hz)
    * - LT-03
      - A channel without data bits at 30 to 33 dB-Hz in track. The ratio of its summed in-phase and quadrature magnitudes lies near the 1.5 of the window test, so a third of the windows are weak and the channel is lost.
