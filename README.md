@@ -37,18 +37,18 @@ This is release 1.1, which holds two blocks: the acquisition engine in its small
 - Detection per row: |R|^2 summed over M ms in a row buffer, the peak, the best peak outside 2 bins of it and the row sum, and the best row by cross-multiplication. The best row's second peak and its lag go into the fifth word of the record.
 - Fine search of up to four candidate cells per job (the best row peaks, set by `CANDIDATES`), each over 3 Doppler rows at 250 Hz by 35 code offsets at one-sample spacing, with the code rate scaled by (1 + f_d/f_RF). The bank takes four samples a cycle, so four candidates take the time one took at one sample a cycle. The best fine figure is tested against a noise figure converted from the coarse step, and the record reports the winning candidate's rank.
 - A 32-entry job queue, a 32-entry result FIFO, a valid/ready result port, an interrupt and an abort. The fine step of one job overlaps the coarse step of the next.
-- One clock gate per unit, enabled only while the unit holds or takes data, and RAMs that sleep when no pending job needs them. RAM inputs and the data inputs of every gated unit hold their value between transfers, checked by bound assertions.
+- One clock gate per unit, enabled only while the unit holds or takes data, and a sleep input per RAM group, raised when no pending job needs it. The ASAP7 fakeram macros have no sleep pin, so the memories themselves never sleep (a known issue). RAM inputs and the data inputs of every gated unit hold their value between transfers, checked by bound assertions.
 - Two builds: `sacq_small` (4 ms snapshot, M up to 4, one transform lane, 32 code slots) and `sacq_large` (16 ms, M up to 16, two lanes, 64 code slots).
 
 The tracking baseband `sacq_trk` has these features:
 
 - Twelve channels, each with a 32-bit carrier NCO and the acquisition engine's 3-bit tables, a 32-bit code NCO at a nominal step of 2^28, a G1/G2 generator whose G2 initial state selects any GPS, SBAS or QZSS L1 C/A code, early, prompt and late replicas half a chip apart and six 18-bit accumulators dumped at every code epoch.
-- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds), a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
+- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds), a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, with a test in track that reports a removed signal before and after bit sync and without data bits, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
 - Results commit exactly 4,096 samples after the epoch they came from, so every value software sees depends on the samples alone, and a generation number per channel discards the results of a stopped channel.
 - A handoff that checks each hit's PRN and age, takes the lowest idle channel and steps the hit's code epoch to a start sample at the Doppler-scaled code period, and software starts and stops by register.
 - Measurement ticks that latch every channel's code phase, epoch and bit counts, carrier cycles and phase, with the tick's sample count.
 - APB and the hit port carried from the bus clock by request/acknowledge crossings, with an immediate `PSLVERR` while the front end is in reset, and an interrupt register on the front-end clock.
-- A clock gate per channel and for the loop engine, and a state RAM that sleeps while no channel runs.
+- A clock gate per channel and for the loop engine, and a sleep input for the state RAM, raised while no channel runs (which reaches no pin of the ASAP7 macro).
 
 The acquisition engine's interface, registers and arithmetic are specified in `doc/interface.rst`, its units in `doc/microarchitecture.rst`, and its register header for software is `sw/sacq_regs.h`. The tracking baseband's are `doc/tracking_interface.rst`, `doc/tracking_microarchitecture.rst` and `sw/sacq_trk_regs.h`.
 
@@ -119,18 +119,18 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
-| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
+| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 18 of 24 (21 reached track) | `make tracking` |
 | Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 24 trials | every trial | 24 of 24 | `make tracking` |
 | RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0136 chip | `make tracking` |
 | Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 100% (200 of 200, none at a wrong millisecond), 50% within 550 ms, 99% within 914 ms, slowest 1,154 ms | `make tracking` |
 | Bit errors at 35 dB-Hz | none in 1,500 bits | none in 19,049 bits | `make tracking` |
-| C/N0 within 1 dB, 1 s mean, 30 to 45 dB-Hz, 192 channels | every channel | 189 of 192, worst 1.225 dB | `make tracking` |
-| Loss reported within 200 ms of the switch-off, 24 trials at 35 / 45 dB-Hz | every trial | 24 of 24 / 24 of 24, slowest 126 ms / 117 ms | `make tracking` |
+| C/N0 within 1 dB, mean over 2 to 3 s after the start, 30 to 45 dB-Hz, 192 channels | every channel | 188 of 192 (two 30 dB-Hz channels not tracking), worst 1.225 dB | `make tracking` |
+| Loss reported within 200 ms of the switch-off from a channel in track, 24 trials at 35 / 45 dB-Hz each: after bit sync, before bit sync, without data bits | every trial | 24 of 24 in every case, slowest 122.7 / 117.2 ms after bit sync, 148.9 / 144.8 ms before it, 96.8 / 117.2 ms without data bits | `make tracking` |
 | No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 24 of 24 | `make tracking` |
-| Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,391 of 15,264) | `make power` |
-| Clock edges of idle channels, `trk_power` | none | 2 in 9,233,833 idle-channel cycles (one edge after each loss commit) | `make power` |
-| State RAM awake with no channel busy and the engine idle, `trk_power` | never | 3 of 15,850 cycles (one cycle after the last stop, two after the last loss) | `make power` |
-| Channels that reach track with no signal, 48 trials | none set | 8 of 48 (16.7%) | `make tracking` |
+| Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,389 of 15,262) | `make power` |
+| Clock edges of idle channels, `trk_power` | none | none in 9,233,833 idle-channel cycles | `make power` |
+| State RAM sleep input low with no channel busy and the engine idle, `trk_power` | never | none of 15,850 cycles (the macro itself has no sleep pin) | `make power` |
+| Channels that reach track with no signal, 48 trials | none set | 7 of 48 (14.6%) | `make tracking` |
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4 with no bit error on two signal seeds. With every satellite at 35 dB-Hz (third seed) the small build at M = 4 acquires none of the four, so nothing reaches the tracking block (a known issue) | `make test TESTS='system_four_satellites system_four_satellites_seed2 system_four_satellites_cn0_35'` |
 
