@@ -11,23 +11,31 @@ SHOWN = 20
 
 SIGNOFF = "6_signoff.txt"
 ROUTE_DRC = "5_route_drc.rpt"
+FINAL = "6_finish.rpt"
 
 DRC_START = re.compile(r"violation type:\s*(\S.*)$")
 DRC_DETAIL = re.compile(r"\s+(srcs:|bbox\s*=|congestion information:|comment:)")
+
+# power table of the final report, in watts
+POWER_TITLE = re.compile(r"^finish report_power$")
+POWER_CORNER = re.compile(r"^Corner:\s*(\S+)$")
+POWER_MACRO = re.compile(r"^Macro\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+\S+%$")
 
 
 def main():
     parser = argparse.ArgumentParser(
         description="Pass criteria of a layout: every net routed, no router DRC violation, "
-                    "no negative setup or hold slack at either corner.")
+                    "no negative setup or hold slack at either corner, and the macros' leakage "
+                    "from the final power table.")
     parser.add_argument("reports", type=Path, nargs="+", help="reports folder of one build")
     args = parser.parse_args()
 
     failed = False
     for folder in args.reports:
-        problems, summary = check_build(folder)
+        problems, summary, leakage = check_build(folder)
         build = folder.parent.name
         print(f"layout {build}: {summary}")
+        print(f"layout {build}: {leakage}")
         for problem in problems[:SHOWN]:
             print(f"layout {build}: FAIL {problem}")
         if len(problems) > SHOWN:
@@ -42,6 +50,7 @@ def check_build(folder):
     problems = []
     figures = read_signoff(folder / SIGNOFF, problems)
     violations = read_drc(folder / ROUTE_DRC, problems)
+    macro_leakage = read_macro_leakage(folder / FINAL, problems)
 
     for key in ("cells", "area", "macros", "nets", "unrouted", "routed"):
         if key not in figures:
@@ -71,7 +80,10 @@ def check_build(folder):
                f"{figures.get('macros', '?')} macros, {slacks} ps, "
                f"{figures.get('nets', '?')} nets with {figures.get('unrouted', '?')} unrouted, "
                f"{violations if violations is not None else '?'} DRC violations")
-    return problems, summary
+    leakage = "macro leakage " + ", ".join(
+        f"{corner} {macro_leakage[corner] * 1e3:.3g} mW" if corner in macro_leakage else f"{corner} ?"
+        for corner in CORNERS) + f" for {figures.get('macros', '?')} macros"
+    return problems, summary, leakage
 
 
 def read_signoff(path, problems):
@@ -115,6 +127,45 @@ def read_drc(path, problems):
         elif not (violations and DRC_DETAIL.match(line)):
             problems.append(f"unparsed line in {path}: '{line}'")
     return violations
+
+
+# The macros' leakage is taken from the Macro row of the final power table,
+# which prints three significant digits.
+def read_macro_leakage(path, problems):
+    leakage = {}
+    if not path.is_file():
+        problems.append(f"missing report {path}")
+        return leakage
+    inside = False
+    corner = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if POWER_TITLE.match(line):
+            inside = True
+            continue
+        if not inside:
+            continue
+        if line.startswith("=" * 10):
+            break
+        found = POWER_CORNER.match(line)
+        if found:
+            corner = found.group(1)
+            continue
+        found = POWER_MACRO.match(line)
+        if found:
+            if corner is None or corner in leakage:
+                problems.append(f"Macro power row out of place in {path}: '{line}'")
+                continue
+            try:
+                leakage[corner] = float(found.group(3))
+            except ValueError:
+                problems.append(f"unparsed line in {path}: '{line}'")
+    if not inside:
+        problems.append(f"{FINAL} has no power section")
+    for corner in CORNERS:
+        if inside and corner not in leakage:
+            problems.append(f"{FINAL} has no Macro power row at corner {corner}")
+    return leakage
 
 
 if __name__ == "__main__":
