@@ -178,7 +178,7 @@ A software start accepted in the cycle of count ``N`` loads the start bus at the
 Channel
 -------
 
-A channel holds its start values, its numerically controlled oscillators, its G1 and G2 registers with a three-chip window (late, prompt, early), six 18-bit accumulators, a dump register, a pending result register, and its counters of epochs, milliseconds in the bit and bits. It is loaded at the edge that ends the cycle of count ``T - 1``, so that in the cycle of count ``T`` it processes sample ``T`` with its start state. Results are moved from the pending register into the live registers at the edge that ends the cycle of count ``E + UPDATE_LAG - 1``, so the commit sample uses them, and the events and bit entry of a commit are pulses in the cycle of the commit sample.
+A channel holds its start values, its numerically controlled oscillators, its G1 and G2 registers with a three-chip window (late, prompt, early), six 18-bit accumulators, a dump register, a pending result register, and its counters of epochs, milliseconds in the bit and bits. It is loaded at the edge that ends the cycle of count ``T - 1``, so that in the cycle of count ``T`` it processes sample ``T`` with its start state. A commit's mode, flags, bit position and C/N0 are moved from the pending register into the live registers at the edge that ends the cycle of count ``E + UPDATE_LAG - 1``, and its events and bit entry are pulses in the cycle of the commit sample. Its carrier and code steps load at the edge that ends the commit sample's cycle, and during that cycle the oscillators, ``carrier``, ``code`` and ``meas`` take them from the pending register, so the commit sample uses them.
 
 Toward the loop engine a channel raises one request at a time: ``REQ_START`` from its start until the engine's ``done``, ``REQ_STOP`` from a stop until ``done``, and ``REQ_DUMP`` from an epoch until ``take``. The engine's ``take`` pulse copies the request (the dump word or the seed). A result arrives as a ``res_valid`` pulse with ``res_data`` on the shared bus, and the channel keeps it only when its generation matches and the channel is running, so a result of a stopped or restarted channel is dropped.
 
@@ -198,7 +198,9 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
    * - ``res_valid``, ``res_data``
      - One-cycle pulse and the shared result word (fields ``RES_*``)
    * - ``busy``
-     - The channel is not idle (its clock must run)
+     - The channel is not idle or holds a request (its clock must run)
+   * - ``idle``
+     - The channel is idle, for the handoff's choice of a channel
    * - ``status``, ``source``, ``start_sample``, ``end_sample``, ``carrier``, ``code``
      - ``CH_STATUS``, ``CH_SOURCE``, ``CH_START``, ``CH_END``, ``CH_CARRIER`` and ``CH_CODE`` as the specification gives them, valid in every cycle
    * - ``meas``
@@ -208,7 +210,7 @@ Toward the loop engine a channel raises one request at a time: ``REQ_START`` fro
    * - ``bit_valid``, ``bit_value``, ``bit_index``
      - A bit entry, pulsed in the cycle of its commit sample
 
-A stopping channel becomes idle at the edge that ends the cycle of count ``N + UPDATE_LAG - 1``, with ``N`` the stop's count. Every output that must read zero while the channel is idle is cleared before the channel's clock stops.
+A stopping channel becomes idle at the edge that ends the cycle of count ``N + UPDATE_LAG - 1``, with ``N`` the stop's count. Every output that must read zero while the channel is idle reads zero from its first idle cycle on: ``status``, ``carrier``, ``code`` and ``meas`` through the idle state, the event and bit pulses as described below.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +220,7 @@ A stopping channel becomes idle at the edge that ends the cycle of count ``N + U
      - Left at
    * - Idle
      - 0
-     - ``start_valid``
+     - ``start_valid``, or a stop in the cycle of a loss's commit sample, to stopping
    * - Starting
      - 1
      - ``done`` of ``REQ_START``, to armed, or to running when count ``T - 1`` is reached or passed
@@ -238,9 +240,9 @@ The code generator (``sacq_trk_code_gen``) keeps its G1 and G2 registers one chi
 
 The mixer takes the acquisition engine's table signs and doubled entries, so ``i`` and ``q'`` are 4-bit values of magnitude 1, 2, 3 or 6. In the epoch cycle the dump register loads the six sums with that sample included, together with the generation and ``m``, and the accumulators clear.
 
-One 12-bit timer counts ``UPDATE_LAG`` from an epoch to its commit and from a stop to the end of stopping, because a period is far longer than the lag and a stop discards the waiting commit. A result is accepted while a commit is awaited, its generation matches and the channel is running. A result that arrives in the cycle of count ``E + UPDATE_LAG - 1`` is committed directly from the result bus at the end of that cycle. A stop in the cycle of a commit sample masks that commit's ``lock_event``, ``sync_event`` and ``bit_valid``. ``status`` and ``meas`` already show the stopping channel in the cycle of its stop, so a measurement tick at the stop's count latches a channel that is not running. A stop in the cycle of a loss's commit sample finds the channel idle and has no effect.
+One 12-bit timer counts ``UPDATE_LAG`` from an epoch to its commit and from a stop to the end of stopping, because a period is far longer than the lag and a stop discards the waiting commit. A result is accepted while a commit is awaited, its generation matches and the channel is running. A result that arrives in the cycle of count ``E + UPDATE_LAG - 1`` is committed directly from the result bus at the end of that cycle. A stop in the cycle of a commit sample discards that commit. It masks the commit's ``lock_event``, ``sync_event``, ``loss_event`` and ``bit_valid``, and it keeps the commit's steps out of the carrier and code registers, so ``carrier`` and ``code`` hold the steps of the previous commit while the channel is stopping. The mode, flags, bit position, C/N0 and bit counters that the commit has loaded are left in place, because they read zero while the channel is stopping or idle and every start clears them. A loss has already made the channel idle in that cycle, so a stop there is accepted as the stop of a running channel: ``idle`` stays low, and the channel is stopping with ``CH_END`` at the commit sample. ``status`` and ``meas`` already show the stopping channel in the cycle of its stop, so a measurement tick at the stop's count latches a channel that is not running.
 
-A stop that finds a start or a dump request waiting leaves it until its ``done`` or ``take`` and raises ``REQ_STOP`` in the next cycle, so a request never changes before it is served. The dump is then answered after the stop and its result is dropped. ``busy`` is high while the channel is not idle, holds a request or has a pulse register set, so the clock runs for the edge that clears the last pulse.
+A stop that finds a start or a dump request waiting leaves it until its ``done`` or ``take`` and raises ``REQ_STOP`` in the next cycle, so a request never changes before it is served. The dump is then answered after the stop and its result is dropped. ``busy`` is high while the channel is not idle or holds a request, so the clock gets no edge in an idle cycle. A loss makes the channel idle at the edge that sets its pulse registers, and they stay set while the clock is stopped. While the channel is idle its pulse outputs are therefore gated with ``count`` equal to ``end_sample``, which the loss set to its commit sample: they show in that cycle only, and the first edge of the next start reloads the registers.
 
 The counters of the measurement advance at every epoch: the epoch count, ``m``, and after bit synchronization the millisecond in the bit and the bit count. The commit that synchronizes the channel sets the millisecond to ``(m - BIT_POSITION) mod 20`` for the current period and the bit count to 1 when that millisecond is 0, and to 0 otherwise. From then on the bit count advances at every epoch that brings the millisecond back to 0.
 
@@ -263,7 +265,7 @@ Loop engine
 
 The engine is a sequencer over a shared multiplier, a shared CORDIC and one loop state register, and it serves one request at a time. A dump reads the channel's loop state from the state RAM, runs the discriminators, filters, lock detectors, bit synchronizer, data bits and C/N0 of the specification, writes the state back, and drives the result on the shared bus. A start writes the seeded state, a stop needs no state change because every start seeds the whole state, and both are answered with ``done``.
 
-Each part of the algorithm is a module of its own. It decodes the sequencer's state and step, drives the multiplier's operands in its own steps and returns the next values of its loop state fields with a write enable. The top module selects the one operand set that is issued, because no two parts use the multiplier in the same step. The field positions of the state word are defined once, in ``sacq_trk_loop_state``, and every other module sees the fields by name. The state codes and the shared widths are in ``rtl/include/sacq_trk_loop_defs.vh``.
+Each part of the algorithm is a module of its own. It decodes the sequencer's state and step, drives the multiplier's operands in its own steps and returns the next values of its loop state fields with a write enable. The top module selects the one operand set that is issued, because no two parts use the multiplier in the same step. The field positions of the state word are defined once, in ``sacq_trk_loop_state``, and every other module sees the fields by name. The state codes, the shared widths and the factors of the weak tests are in ``rtl/include/sacq_trk_loop_defs.vh``.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +287,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_filter``
      - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the products that compare a block with its half-turned form, the block pair for vectoring, the test of a synchronized bit against ``AB``, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the in-phase prefix extremes of a 10-period block, the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock counters and mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``
@@ -313,7 +315,7 @@ The configuration inputs are read directly in every step, since the registers re
 State RAM
 ~~~~~~~~~
 
-The loop state of a channel is 598 bits, held as ten 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w``, word 8 is at ``96 + c`` and word 9 at ``112 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 640-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
+The loop state of a channel is 640 bits, held as ten 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w``, word 8 is at ``96 + c`` and word 9 at ``112 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 640-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
 
 .. list-table::
    :header-rows: 1
@@ -340,10 +342,12 @@ The loop state of a channel is 598 bits, held as ten 64-bit words in one ``sacq_
      - ``IB``, ``QB``, ``IH``, ``QH``, ``AB``
    * - [373:346], [418:374], [429:419], [437:430]
      - ``S1``, ``S2``, ``cn0_count``, ``CN0``
-   * - [597:438]
-     - Histogram, bin ``m`` at ``438 + 8 m``
+   * - [458:438], [479:459]
+     - ``IMAX``, ``-IMIN``
+   * - [639:480]
+     - Histogram, bin ``m`` at ``480 + 8 m``
 
-A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field, because the bin write of a millisecond above 19, which no channel sends, lands in the spare bits above it. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
+A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` is never negative and ``IMIN`` never positive, so both are held as 21-bit magnitudes, twice the range of the specification's 21-bit signed fields, so that a 10-period block of full-scale prompts (1,310,720) cannot wrap them, as the reference model does not. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
 The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
 
@@ -378,10 +382,10 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - ``D``
    * - Products
      - 19
-     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
+     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
-     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` for a synchronized bit with ``2 |IB| < AB``), ``ok`` and ``bad``
+     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``
    * - Update
      - 1
      - Lock counters and mode, bit synchronizer (which clears ``block_active`` when it synchronizes), data bit, C/N0 sums
@@ -397,4 +401,4 @@ Every wide product is exact. ``aid`` takes two partial products, split at bit 16
 Power
 -----
 
-The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM sleeps while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. ``test_en`` opens every gate through the gate's test input.
+The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM sleeps while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. ``ram_sleep`` is combinational from these terms, so the RAM sleeps in the cycle in which the last of them falls. It drives only the RAM wrapper's wake-up shift register and the engine's wake-up wait, both sampled on the engine's clock, so a glitch between edges has no effect. ``test_en`` opens every gate through the gate's test input.
