@@ -9,8 +9,7 @@ name marks that test as an expected failure of ``make test``.
 - ``test:model_detection_bound``: the fine step of this method at M = 4 cannot reach 95% detection at the threshold that holds false alarms to 2%, whatever cells the coarse step offers it. For every target trial one candidate was placed exactly on the true cell (the true code delay rounded to a sample and the true Doppler rounded to 250 Hz) and judged with the default threshold against the noise figure of the trial's own coarse step, as a detection within 3 samples and 250 Hz. The reference model's fine step then detects 183 of 200 (91.5%), and a double-precision NumPy correlation over the same 3 rows by 35 taps and M = 4, with an exact carrier and code rate in place of the 3-bit tables, detects 189 of 200 (94.5%) (``make detection``). The development seeds 20,000 to 20,199 give 182 and 189. The model misses six trials that the exact carrier detects, because of the 3-bit tables, and both miss the same 11. The window on the true cell holds every cell that counts as a detection, so another rule can win a trial that the bound misses only where that window also holds a larger noise cell outside the detection range that the other rule's windows leave out.
 - ``test:model_caf_accuracy``: against a NumPy correlation with an exact carrier, the coarse CAF at the true cell differs by up to 0.90 dB (6 of 64 cells above 0.5 dB). The difference comes from the 3-bit carrier tables, whose phase moves in 45 degree steps whenever the NCO step is off the IF (every set B row, and set A with a nonzero centre). Tables of 16 and 32 phases with 3-bit outputs were tried and put 21 and 20 of the 64 cells above 0.5 dB, so the table was kept. Against a NumPy correlation that uses the same 3-bit tables, every cell is within 0.11 dB (the test ``model_caf_datapath``).
 - The default ``FINE_THRESHOLD`` is the 98th percentile of the noise-only fine figure over 400 snapshots, so a true false-alarm rate of 2% would exceed 4 of 200 trials with a probability of about 0.37. The target run gives 3 of 200.
-- Synthesis (``make synth``) misses the 2,777 ps clock before repair in the large build by 1.0 ps, while the small build meets it by 34.8 ps. The large build's worst path runs from the APB address input ``s_apb_paddr`` (with its input delay of 40% of the period) through the register block's decode of a job push into the level register of the job queue. On its way the accepted push drives nets of 59 and 72 loads before it reaches the level adder. The earlier worst path, from the resampler's lane B command step through the carrier oscillator's step multiples into its split phase accumulators, no longer appears among the ten worst paths of the report, the last of which has 133.6 ps of slack. The oscillator now forms every step multiple when the resampler takes a command and registers it, so a frame restart loads registers only, and ``carrier_nco`` of ``make formal`` proves it equal to the unsplit oscillator. The layout estimate of the same run meets the clock by 27 ps (large) and 15 ps (small).
-- The SRAMs do not sleep. The power controllers raise each RAM group's sleep input between jobs (and the tracking block's while no channel runs), as both interface specifications require, but the input ends in the RAM wrapper ``sacq_ram_sp``, where it drives only the wake-up delay, because none of the ASAP7 fakeram macros that the builds use (``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeram_256x128``, ``fakeram_256x64``) has a sleep, retention or power-down pin in its model or in the platform's views. Every macro therefore leaks in full between jobs. Their Liberty views give each macro a leakage of 128.9 uW, whatever its size, which makes 3.2 mW for the small build's 25 macros, 9.5 mW for the large build's 74 and 0.13 mW for the tracking block's one. The arrays of up to 4,096 bits are flops, which have no sleep either. A memory with a sleep or retention pin is connected to the wrapper's ``sleep`` input.
+- The SRAMs do not sleep. The power controllers raise each RAM group's sleep input between jobs (and the tracking block's while no channel runs), as both interface specifications require, but the input ends in the RAM wrapper ``sacq_ram_sp``, where it drives only the wake-up delay, because none of the ASAP7 fakeram macros that the builds use (``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeram_256x128``, ``fakeram_256x64``) has a sleep, retention or power-down pin in its model or in the platform's views. Every macro therefore leaks in full between jobs. The final power report of ``make pnr`` gives the macros a leakage of 3.22 mW in the small build's 25, 9.54 mW in the large build's 74 and 0.129 mW in the tracking block's one, at both corners, because every fakeram Liberty view gives 128.9 uW whatever the macro's size, which is a placeholder rather than a figure of a real memory. The sleep input is taken straight from the busy terms in the tracking block, so a memory whose sleep pin acts between clock edges would need it registered. The arrays of up to 4,096 bits are flops, which have no sleep either. A memory with a sleep or retention pin is connected to the wrapper's ``sleep`` input.
 - The fakeram macros have one Liberty view (0.7 V, 25 C), which ``make pnr`` uses at both the WC and the BC corner, so the macros' own timing is not corner-accurate.
 - The equivalence check of ``make pnr`` runs with its control rule off because the block has two clocks, so glitches on clocks, clock-gate enables and resets and the clock-domain crossings are not checked by it.
 - The netlist simulation runs the smoke test and the ``one_row`` case on the small build's synthesized netlist only, without cell delays. Its one job with a fine step has one row and M = 1, and its 1 ms capture runs at the testbench's fast front-end clock, so set B frames, accumulation over several milliseconds, more than one fine candidate and a capture at 16.368 MHz do not run through a netlist. There the testbench compares register reads, records and result port hits with the model, but not transform frames, row results or fine results, because their monitors bind to RTL modules that the flat netlist lacks. The large build's netlist and the routed netlists are not simulated. A routed netlist would need the delays of its clock tree (an SDF file written after extraction), because without delays its clock buffers can let a register take data from the same edge. This was reasoned, not tried.

@@ -97,25 +97,27 @@ Each figure names the make target that measured it. The targets are the customer
 | Line and branch coverage of the RTL (both blocks) over the simulator tests, and the cover points | at least 90% each | 99.5% of lines (4,489 of 4,512), 99.1% of branches (2,501 of 2,523), no line exclusions. The acquisition builds alone: 99.5% (2,830 of 2,843) and 99.4% (1,481 of 1,490), the tracking baseband alone: 99.4% (1,659 of 1,669) and 98.7% (1,020 of 1,033). 40 of 41 cover points hit (22 of the acquisition engine, 18 of the tracking baseband), the tracking point `c_overrun` excluded because no stimulus at the ports can cause an overrun | `make coverage` |
 | Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows of the acquisition engine and 30 of the tracking baseband | every one killed, proved equivalent or waived (at most two per block) | acquisition engine 25 killed, 3 proved equivalent, 2 waived; tracking baseband 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +34.8 ps / -1.0 ps | `make synth` |
-| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +15 ps / +27 ps | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 208,304 cells, 58,570 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 323,459 cells, 192,498 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
-| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +557.5 / +995.3 ps (small), +230.2 / +986.8 ps (large) | `make pnr` |
-| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +52.3 / +12.0 ps (small), +39.8 / +5.4 ps (large) | `make pnr` |
-| Routed nets and router DRC violations, both builds | all routed, none | 220,879 and 343,393 nets, none unrouted, 0 violations | `make pnr` |
+| Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +148.3 ps / +127.5 ps | `make synth` |
+| Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +56 ps / +23 ps | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 207,619 cells, 58,554 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 326,660 cells, 192,734 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
+| Worst setup slack after layout, WC / BC corner, small / large build | 0 or more | +615.9 / +1,020.8 ps (small), +104.3 / +912.0 ps (large) | `make pnr` |
+| Worst hold slack after layout, WC / BC corner, small / large build | 0 or more | +44.5 / +10.2 ps (small), +41.7 / +8.5 ps (large) | `make pnr` |
+| Routed nets and router DRC violations, both builds | all routed, none | 220,173 and 346,587 nets, none unrouted, 0 violations | `make pnr` |
 | Routed netlist against its RTL, both builds | proved equal | both proved equal (25 and 74 macros compared at their pins) | `make pnr` |
+| Leakage of the RAM macros, which have no sleep pin and so leak between jobs, small / large build | none set | 3.22 / 9.54 mW (128.9 uW per macro in the fakeram Liberty views, at both corners) | `make pnr` |
 | Smoke test and one-row job (`one_row` case) on the small build's synthesized netlist from an unknown state, records and hit against the model, control outputs known after reset | passes | passes (2 records, 1 hit) | `make pnr` |
 
 The tracking baseband's own targets are those of its specification. Its statistics run on its bit-exact reference model, on seeds that did not choose the reset values, and its testbench checks the RTL against the same model.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +247.4 ps / +649.2 ps (82,718 cells) | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros | none set | 87,194 cells, 12,441 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst setup slack after layout, WC / BC corner | 0 or more | +329.1 / +439.3 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst hold slack after layout, WC / BC corner | 0 or more | +58.6 / +10.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Routed nets and router DRC violations | all routed, none | 91,284 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +247.5 ps / +793.6 ps (85,315 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 90,389 cells, 12,726 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +341.6 / +448.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +58.1 / +14.4 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 94,587 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
 | Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
+| Leakage of the state RAM macro, which has no sleep pin | none set | 0.129 mW | `make pnr PNR_BUILDS=sacq_trk` |
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
@@ -134,9 +136,9 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Every dump, result, commit, bit entry, register read and measurement latch of the tracking testbench against the model | equal | equal in every `trk_*` testbench test | `make test` |
 | Four satellites acquired by the small build, handed over, locked and decoded | every hit tracked, bits equal to the signal's | 4 of 4 with no bit error on two signal seeds. With every satellite at 35 dB-Hz (third seed) the small build at M = 4 acquires none of the four, so nothing reaches the tracking block (a known issue) | `make test TESTS='system_four_satellites system_four_satellites_seed2 system_four_satellites_cn0_35'` |
 
-Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in well under an hour on three cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
+Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in about 13 minutes on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
-The tracking baseband, with 82,718 cells after synthesis and 87,194 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes four to seven minutes on three cores.
+The tracking baseband, with 85,315 cells after synthesis and 90,389 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about three minutes on four cores.
 
 ## Repository
 
