@@ -4,7 +4,8 @@ module formal_trk_loop (
     input wire [11:0] raise,
     input wire [23:0] raise_kind,
     input wire [47:0] raise_generation,
-    input wire [11:0] restart
+    input wire [11:0] restart,
+    input wire        keep_awake
 );
 
   `include "sacq_trk_defs.vh"
@@ -83,18 +84,28 @@ module formal_trk_loop (
     end
   endgenerate
 
-  // the state RAM sleeps while no channel and not the engine is busy, as the
-  // power controller has it
+  // The state RAM sleeps, as the power controller has it, in the same cycle
+  // as its busy terms fall. A channel can be busy without a request (it runs
+  // between dumps) and POWER_FORCE keeps the RAM awake, so a free input
+  // holds it awake at any time.
   wire busy;
-  reg  ram_sleep_reg;
+  wire ram_sleep = !((|req_reg) || busy || keep_awake);
+
+`ifdef FORMAL
+  // reachable: a take after the RAM has slept
+  reg slept_reg;
 
   always @(posedge fe_clk) begin
-    if (!fe_rst_n) begin
-      ram_sleep_reg <= 1'b0;
-    end else begin
-      ram_sleep_reg <= !((|req_reg) || busy);
+    if (!fe_rst_n || take != {CH{1'b0}}) begin
+      slept_reg <= 1'b0;
+    end else if (ram_sleep) begin
+      slept_reg <= 1'b1;
     end
   end
+
+  c_loop_take_after_sleep :
+  cover property (@(posedge fe_clk) disable iff (!fe_rst_n) take != {CH{1'b0}} && slept_reg);
+`endif
 
   // outputs are checked by the bound properties
   /* verilator lint_off UNUSEDSIGNAL */
@@ -123,7 +134,7 @@ module formal_trk_loop (
       .lock_time      (LOCK_TIME_RESET),
       .pull_in_cfg    (PULL_IN_CFG_RESET),
       .cn0_cfg        (CN0_CFG_RESET),
-      .ram_sleep      (ram_sleep_reg),
+      .ram_sleep      (ram_sleep),
       .busy           (busy)
   );
 

@@ -302,6 +302,7 @@ module tb_formal;
   logic [23:0] lp_raise_kind;
   logic [47:0] lp_raise_generation;
   logic [11:0] lp_restart;
+  logic        lp_keep_awake = 1'b0;
 
   formal_trk_loop loop_engine (
       .fe_clk          (clk),
@@ -309,7 +310,8 @@ module tb_formal;
       .raise           (lp_raise),
       .raise_kind      (lp_raise_kind),
       .raise_generation(lp_raise_generation),
-      .restart         (lp_restart)
+      .restart         (lp_restart),
+      .keep_awake      (lp_keep_awake)
   );
 
   // tracking crossings, the front end on the crossing FIFO's write clock
@@ -466,6 +468,7 @@ module tb_formal;
       lp_restart[channel_index] <= chance(1);
     end
     lp_raise_generation <= {$urandom, $urandom};
+    lp_keep_awake       <= chance(lp_keep_awake ? 90 : 5);
 
     // apb master and hit source, reset with the bus side
     if (!bridge.rst_n) begin
