@@ -17,7 +17,8 @@ module formal_trk_handoff (
     input wire [31:0] sw_start_code,
     input wire [31:0] sw_start_carrier,
     input wire        sw_start_no_bits,
-    input wire [11:0] ch_release
+    input wire [11:0] ch_release,
+    input wire [11:0] ch_stop
 );
 
   // reset in the first cycle
@@ -39,15 +40,24 @@ module formal_trk_handoff (
 
   // Channels as the handoff sees them: idle after reset, busy from the cycle
   // after their start, and idle again whenever the free release says so
-  // (the end of a stop or a loss).
+  // (the end of a stop or a loss). A channel released by a loss is idle in
+  // the cycle of its commit sample, where a stop discards the loss and takes
+  // it out of idle at once, so the free stop does that only in the first
+  // cycle after a release.
   wire [11:0] start_valid;
+  wire [11:0] ch_idle;
   reg  [11:0] idle_reg;
+  reg  [11:0] released_reg;
+
+  assign ch_idle = idle_reg & ~(released_reg & ch_stop);
 
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin
-      idle_reg <= 12'hfff;
+      idle_reg     <= 12'hfff;
+      released_reg <= 12'h000;
     end else begin
-      idle_reg <= (idle_reg & ~start_valid) | (~idle_reg & ch_release);
+      idle_reg     <= (ch_idle & ~start_valid) | (~idle_reg & ch_release);
+      released_reg <= ~idle_reg & ch_release;
     end
   end
 
@@ -89,9 +99,18 @@ module formal_trk_handoff (
       .drop_bad_prn    (drop_bad_prn),
       .drop_ahead      (drop_ahead),
       .drop_too_old    (drop_too_old),
-      .ch_idle         (idle_reg),
+      .ch_idle         (ch_idle),
       .start_valid     (start_valid),
       .start_data      (start_data)
   );
+
+`ifdef FORMAL
+  // reachable: a software start refused as busy in the cycle of such a stop
+  wire [15:0] requested = 16'd1 << sw_start_channel;
+
+  c_handoff_stop_refused :
+  cover property (@(posedge fe_clk) disable iff (!fe_rst_n)
+      sw_start && sw_refused_busy && (released_reg & ch_stop & idle_reg & requested[11:0]) != 12'd0);
+`endif
 
 endmodule

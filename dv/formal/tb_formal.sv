@@ -3,7 +3,7 @@
 /* verilator lint_off ZERODLY */
 module tb_formal;
 
-  localparam int CYCLES = 40000;
+  localparam int CYCLES = 200000;
 
   // clocks
   logic clk = 1'b0;
@@ -238,6 +238,7 @@ module tb_formal;
   logic [31:0] ho_sw_code;
   logic [31:0] ho_sw_carrier;
   logic [11:0] ho_release;
+  logic [11:0] ho_stop;
 
   formal_trk_handoff handoff (
       .fe_clk          (clk),
@@ -258,7 +259,8 @@ module tb_formal;
       .sw_start_code   (ho_sw_code),
       .sw_start_carrier(ho_sw_carrier),
       .sw_start_no_bits(1'b0),
-      .ch_release      (ho_release)
+      .ch_release      (ho_release),
+      .ch_stop         (ho_stop)
   );
 
   always @(posedge clk) begin
@@ -427,6 +429,7 @@ module tb_formal;
     ho_sw_carrier <= 32'h4000_0000 + 32'($urandom % 65536);
     for (int channel_index = 0; channel_index < 12; channel_index++) begin
       ho_release[channel_index] <= chance(2);
+      ho_stop[channel_index]    <= chance(30);
     end
 
     // channel: starts while idle, rare stops, and the engine's answers
@@ -437,7 +440,8 @@ module tb_formal;
     ch_start_data[74+:32]  <= $urandom;
     ch_start_data[106+:32] <= 32'h4000_0000 + 32'($urandom % 65536);
     ch_start_data[138+:32] <= CH_CODE_STEP;
-    ch_stop        <= channel.in_flight_reg && ch_stop_planned && ch_engine_wait == 5;
+    ch_stop        <= (channel.in_flight_reg && ch_stop_planned && ch_engine_wait == 5) ||
+        (channel.dut.lost_now && chance(50));
     ch_take        <= 1'b0;
     ch_done        <= 1'b0;
     ch_res_valid   <= 1'b0;
@@ -447,7 +451,7 @@ module tb_formal;
         ch_res_data  <= {$urandom, $urandom, $urandom, $urandom};
         ch_res_data[32+:32] <= CH_CODE_STEP;
         ch_res_data[64+:4]  <= channel.flight_generation_reg;
-        ch_res_data[84]     <= chance(3);
+        ch_res_data[84]     <= chance(20);
       end else begin
         ch_engine_wait <= ch_engine_wait - 1;
       end
@@ -598,6 +602,8 @@ module tb_formal;
   int handoff_checks = 0;
   int channel_checks = 0;
   int channel_drops = 0;
+  int loss_stops = 0;
+  int handoff_stops = 0;
   int apb_checks = 0;
   int hit_checks = 0;
   int loop_checks = 0;
@@ -620,6 +626,8 @@ module tb_formal;
     if (channel.dut.u_channel_props.res_valid && channel.dut.u_channel_props.flight_stale) begin
       channel_drops <= channel_drops + 1;
     end
+    if (channel.dut.u_channel_props.stop_accept && channel.dut.lost_now) loss_stops <= loss_stops + 1;
+    if ((handoff.released_reg & ho_stop & handoff.idle_reg) != 12'd0) handoff_stops <= handoff_stops + 1;
     if (bridge.dut.u_bridge_props.apb_checked && bridge.pready && !bridge.pslverr) apb_checks <= apb_checks + 1;
     if (bridge.dut.u_bridge_props.hit_checked && bridge.hit_ready) hit_checks <= hit_checks + 1;
     if (loop_engine.res_valid != 12'd0) loop_checks <= loop_checks + 1;
@@ -646,10 +654,12 @@ module tb_formal;
              fifo_checks, async_checks, arb_checks, code_checks, seq_checks);
     $display("tb_formal: tracking checks bit fifo %0d, handoff %0d, commits %0d, stale results %0d",
              bit_checks, handoff_checks, channel_checks, channel_drops);
+    $display("tb_formal: tracking stops at a loss's commit sample, channel %0d, handoff %0d",
+             loss_stops, handoff_stops);
     $display("tb_formal: tracking checks apb %0d, hits %0d, engine results %0d, grants past a waiting channel %0d",
              apb_checks, hit_checks, loop_checks, grant_checks);
     if (fifo_checks == 0 || async_checks == 0 || arb_checks == 0 || code_checks == 0 || seq_checks == 0 ||
-        bit_checks == 0 || handoff_checks == 0 || channel_checks == 0 || channel_drops == 0 || apb_checks == 0 ||
+        bit_checks == 0 || handoff_checks == 0 || channel_checks == 0 || channel_drops == 0 || loss_stops == 0 || handoff_stops == 0 || apb_checks == 0 ||
         hit_checks == 0 || loop_checks == 0 || grant_checks == 0) begin
       $fatal(1, "tb_formal: a property was never exercised");
     end
