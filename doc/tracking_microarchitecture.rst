@@ -401,4 +401,4 @@ Every wide product is exact. ``aid`` takes two partial products, split at bit 16
 Power
 -----
 
-The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM sleeps while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. ``ram_sleep`` is combinational from these terms, so the RAM sleeps in the cycle in which the last of them falls. It drives only the RAM wrapper's wake-up shift register and the engine's wake-up wait, both sampled on the engine's clock, so a glitch between edges has no effect. ``test_en`` opens every gate through the gate's test input.
+The power controller opens each channel's gate while the channel is busy, in the cycle of its ``start_valid``, while ``POWER_FORCE`` holds its bit, and during the front-end reset. It opens the engine's gate while any channel requests, while the engine is busy, when forced and during reset. The state RAM's sleep input ``ram_sleep`` is raised while no channel is busy, the engine is idle and ``POWER_FORCE`` does not keep it awake. It is combinational from these terms, so it rises in the cycle in which the last of them falls. It drives only the RAM wrapper's wake-up shift register and the engine's wake-up wait, both sampled on the engine's clock, so a glitch between edges has no effect. ``test_en`` opens every gate through the gate's test input.
