@@ -212,6 +212,12 @@ bool parse_fields(std::istringstream& words, const std::vector<std::string>& key
   return true;
 }
 
+// statements that take one integer
+const std::map<std::string, StepKind> one_number = {
+    {"rank", kStepRank}, {"candidates", kStepCandidates}, {"second", kStepSecond},
+    {"wait", kStepWait}, {"phase", kStepPhase},           {"sat", kStepSat},
+};
+
 bool parse_line(const std::string& line, std::string& error) {
   std::istringstream words(line);
   std::string head;
@@ -273,17 +279,8 @@ bool parse_line(const std::string& line, std::string& error) {
     step.kind = kStepDrain;
   } else if (head == "started") {
     step.kind = kStepStarted;
-  } else if (head == "rank" || head == "candidates" || head == "second") {
-    step.kind = head == "rank" ? kStepRank : head == "candidates" ? kStepCandidates : kStepSecond;
-    std::string text;
-    long long count;
-    if (!(words >> text) || !parse_int(text, count)) {
-      error = head + " N";
-      return false;
-    }
-    step.arg[0] = static_cast<int>(count);
-  } else if (head == "wait" || head == "phase" || head == "sat") {
-    step.kind = head == "wait" ? kStepWait : head == "phase" ? kStepPhase : kStepSat;
+  } else if (one_number.count(head)) {
+    step.kind = one_number.at(head);
     std::string text;
     long long value;
     if (!(words >> text) || !parse_int(text, value)) {
