@@ -158,6 +158,8 @@ module sacq_trk_loop_lock (
   // block boundaries of the channel as the dump finds it
   wire ten_periods = !no_bits && !synced;
   wire [MS_W-1:0] block_last_ms = (best == {MS_W{1'b0}}) ? LAST_MS : best - 1'b1;
+  wire half_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
+  wire half_end = (ms == HALF_LAST) || (ms == LAST_MS);
   reg block_start;
   reg block_end;
 
@@ -169,8 +171,8 @@ module sacq_trk_loop_lock (
       block_start = (ms == best);
       block_end   = (ms == block_last_ms);
     end else begin
-      block_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
-      block_end   = (ms == HALF_LAST) || (ms == LAST_MS);
+      block_start = half_start;
+      block_end   = half_end;
     end
   end
 
@@ -185,10 +187,8 @@ module sacq_trk_loop_lock (
 
   // ten-period windows of the prompt magnitudes, for a channel without data bits
   wire [BLOCK_SUM_W-1:0] qp_magnitude = qp[ACC_W-1] ? -qp_wide : qp_wide;
-  wire window_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
-  wire window_end = (ms == HALF_LAST) || (ms == LAST_MS);
-  wire [BLOCK_SUM_W-1:0] ih_window = window_start ? ip_magnitude : ih + ip_magnitude;
-  wire [BLOCK_SUM_W-1:0] qh_window = window_start ? qp_magnitude : qh + qp_magnitude;
+  wire [BLOCK_SUM_W-1:0] ih_window = half_start ? ip_magnitude : ih + ip_magnitude;
+  wire [BLOCK_SUM_W-1:0] qh_window = half_start ? qp_magnitude : qh + qp_magnitude;
 
   assign ib_next = block_start ? ip_wide : block_active ? ib + ip_wide : ib;
   assign qb_next = block_start ? qp_wide : block_active ? qb + qp_wide : qb;
@@ -346,7 +346,7 @@ module sacq_trk_loop_lock (
   wire [WEAK_W-1:0] window_quad_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, qh} * WINDOW_QUAD_FACTOR;
   wire bit_weak = synced && (bit_weak_sum < ab_weak);
   wire block_weak = ten_periods && (block_weak_sum < block_weak_limit);
-  wire window_weak = no_bits && window_end && (window_in_sum < window_quad_sum);
+  wire window_weak = no_bits && half_end && (window_in_sum < window_quad_sum);
   wire weak_dump = track && (bit_weak || block_weak || window_weak);
 
   assign lf_next  = weak_dump ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
