@@ -43,8 +43,10 @@ struct Plan {
   bool no_bits = false;
   double code_error_samples = 0.0;
   double doppler_error = 0.0;
-  // when set, the signal goes this long after the channel first reads track with PHASE_LOCK
+  // when set, the signal goes this long after the channel first reads track with PHASE_LOCK, or with
+  // track alone when removal_on_track is set
   double removal_ms = 0.0;
+  bool removal_on_track = false;
 };
 
 struct ChannelLog {
@@ -199,11 +201,15 @@ void Bench::observe() {
 
   for (const CommitEvent& commit : m.commits) {
     ChannelLog& log = logs_[commit.channel];
-    if (commit.result.track && log.lock_sample < 0) log.lock_sample = static_cast<int64_t>(commit.sample);
+    const Plan& plan = plans_[commit.channel];
+    const uint64_t removal = commit.sample + static_cast<uint64_t>(std::llround(plan.removal_ms * kMs));
+    if (commit.result.track && log.lock_sample < 0) {
+      log.lock_sample = static_cast<int64_t>(commit.sample);
+      if (plan.removal_ms > 0.0 && plan.removal_on_track) remove(commit.channel, removal);
+    }
     if (commit.result.track && commit.result.phase_lock && log.phase_lock_sample < 0) {
       log.phase_lock_sample = static_cast<int64_t>(commit.sample);
-      const double delay = plans_[commit.channel].removal_ms;
-      if (delay > 0.0) remove(commit.channel, commit.sample + static_cast<uint64_t>(std::llround(delay * kMs)));
+      if (plan.removal_ms > 0.0 && !plan.removal_on_track) remove(commit.channel, removal);
     }
     if (commit.result.loss && log.loss_sample < 0) log.loss_sample = static_cast<int64_t>(commit.sample);
     if (commit.result.bit_sync && log.sync_sample < 0) {
@@ -294,23 +300,32 @@ TrackSatellite satellite(Random& random, int prn, double cn0, double rate = 0.0)
   return s;
 }
 
+// one run of the given plans on the signal seed seed + run, for length after each start or until finished holds
+template <typename Judge, typename Finished>
+void run_plans(const Options& options, int run, const std::vector<Plan>& plans, uint64_t length, Judge judge,
+               Finished finished) {
+  Bench bench(options, plans, options.seed + static_cast<uint64_t>(run));
+  bench.configure();
+  bench.start();
+  uint64_t end = 0;
+  const uint64_t run_length = options.length_ms ? static_cast<uint64_t>(options.length_ms) * kMs : length;
+  for (const ChannelLog& log : bench.logs()) end = std::max(end, log.start_sample + run_length);
+  while (bench.count() < end && !finished(bench)) bench.advance_to(std::min(end, bench.count() + 50 * kMs));
+  for (size_t index = 0; index < plans.size(); ++index) judge(bench, static_cast<int>(index), plans[index]);
+  if (options.verbose) std::fprintf(stderr, "run %d seed %llu done\n", run, static_cast<unsigned long long>(options.seed + run));
+}
+
+Random run_random(const Options& options, int run) { return Random(options.seed * 1000003ULL + run); }
+
 // runs of up to twelve channels, one satellite each, until trials are done; a run ends early once finished holds
 template <typename Make, typename Judge, typename Finished>
 void runs(const Options& options, int trials, uint64_t length, Make make, Judge judge, Finished finished) {
   for (int first = 0, run = 0; first < trials; first += kChannels, ++run) {
     const int size = std::min(kChannels, trials - first);
-    Random random(options.seed * 1000003ULL + run);
+    Random random = run_random(options, run);
     std::vector<Plan> plans;
     for (int index = 0; index < size; ++index) plans.push_back(make(random, index));
-    Bench bench(options, plans, options.seed + static_cast<uint64_t>(run));
-    bench.configure();
-    bench.start();
-    uint64_t end = 0;
-    const uint64_t run_length = options.length_ms ? static_cast<uint64_t>(options.length_ms) * kMs : length;
-    for (const ChannelLog& log : bench.logs()) end = std::max(end, log.start_sample + run_length);
-    while (bench.count() < end && !finished(bench)) bench.advance_to(std::min(end, bench.count() + 50 * kMs));
-    for (int index = 0; index < size; ++index) judge(bench, index, plans[index]);
-    if (options.verbose) std::fprintf(stderr, "run %d seed %llu done\n", run, static_cast<unsigned long long>(options.seed + run));
+    run_plans(options, run, plans, length, judge, finished);
   }
 }
 
@@ -634,6 +649,184 @@ void noise(const Options& options) {
               100.0 * locked / trials);
 }
 
+// GPS PRNs without repeats, drawn at random
+std::vector<int> draw_prns(Random& random, int count) {
+  std::vector<int> pool;
+  for (int prn = 1; prn <= 32; ++prn) pool.push_back(prn);
+  for (int index = 0; index < count; ++index) {
+    const int left = static_cast<int>(pool.size()) - index;
+    const int pick = index + std::min(left - 1, static_cast<int>(left * random.uniform()));
+    std::swap(pool[index], pool[pick]);
+  }
+  pool.resize(count);
+  return pool;
+}
+
+// a software start with errors of the acquisition engine's size, half a sample of code and 125 Hz
+Plan hit_like(Random& random, int prn, double cn0, double rate, bool no_bits) {
+  Plan plan;
+  plan.satellite = satellite(random, prn, cn0, rate);
+  plan.software = true;
+  plan.no_bits = no_bits;
+  plan.code_error_samples = -0.5 + random.uniform();
+  plan.doppler_error = -125.0 + 250.0 * random.uniform();
+  return plan;
+}
+
+std::string time_text(int64_t sample, uint64_t origin) {
+  if (sample < 0) return "none";
+  char text[32];
+  std::snprintf(text, sizeof text, "%.1f ms", ms_since(sample, origin));
+  return text;
+}
+
+std::string plan_text(int run, const Options& options, const Plan& plan) {
+  char text[160];
+  std::snprintf(text, sizeof text, "run %d seed %llu prn %d doppler %.0f Hz rate %+.0f Hz/s code error %+.3f samples doppler error %+.1f Hz",
+                run, static_cast<unsigned long long>(options.seed + run), plan.satellite.prn, plan.satellite.doppler,
+                plan.satellite.doppler_rate, plan.code_error_samples, plan.doppler_error);
+  return text;
+}
+
+// six static signals on one front end, two with data bits and one started with NO_BITS at each of 35 and
+// 45 dB-Hz, each removed 20 to 120 ms after its channel first reads track; a trial that never reads track, is
+// lost before the removal or is synchronized by then fails its class
+void loss_mix(const Options& options) {
+  const int run_count = options.count ? options.count : 100;
+  struct Class {
+    std::string name;
+    double level;
+    bool no_bits;
+    int trials = 0, removed = 0, in_time = 0, never = 0, early = 0, synced = 0;
+    double worst = 0.0;
+  };
+  std::vector<Class> classes = {{"lossmix 35 dB-Hz bits: ", 35.0, false},
+                                {"lossmix 45 dB-Hz bits: ", 45.0, false},
+                                {"lossmix 35 dB-Hz no bits: ", 35.0, true},
+                                {"lossmix 45 dB-Hz no bits: ", 45.0, true}};
+  const std::vector<int> layout = {0, 0, 1, 1, 2, 3};
+
+  // a report is awaited for up to 3 s after the removal
+  const uint64_t wait = 3000 * kMs;
+  auto finished = [&](const Bench& bench) {
+    for (const ChannelLog& log : bench.logs())
+      if (log.loss_sample < 0 && (log.off_sample == UINT64_MAX || bench.count() < log.off_sample + wait)) return false;
+    return true;
+  };
+
+  for (int run = 0; run < run_count; ++run) {
+    Random random = run_random(options, run);
+    const std::vector<int> prns = draw_prns(random, static_cast<int>(layout.size()));
+    std::vector<Plan> plans;
+    for (size_t index = 0; index < layout.size(); ++index) {
+      const Class& kind = classes[layout[index]];
+      Plan plan = hit_like(random, prns[index], kind.level, 0.0, kind.no_bits);
+      plan.removal_ms = 20.0 + 100.0 * random.uniform();
+      plan.removal_on_track = true;
+      plans.push_back(plan);
+    }
+    auto judge = [&](Bench& bench, int index, const Plan& plan) {
+      Class& kind = classes[layout[index]];
+      const ChannelLog& log = bench.logs()[index];
+      const bool reached = log.lock_sample >= 0 && log.off_sample != UINT64_MAX &&
+                           static_cast<uint64_t>(log.lock_sample) < log.off_sample;
+      const bool lost_early = log.loss_sample >= 0 && static_cast<uint64_t>(log.loss_sample) < log.off_sample;
+      const bool synced = log.sync_sample >= 0 && static_cast<uint64_t>(log.sync_sample) <= log.off_sample;
+      const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, log.off_sample);
+      bool pass = false;
+      ++kind.trials;
+      if (!reached) {
+        ++kind.never;
+      } else if (lost_early) {
+        ++kind.early;
+      } else {
+        ++kind.removed;
+        kind.worst = std::max(kind.worst, delay);
+        if (synced) ++kind.synced;
+        pass = !synced && delay <= 200.0;
+        if (pass) ++kind.in_time;
+      }
+      if (!pass || options.verbose) {
+        const int64_t removal = log.off_sample == UINT64_MAX ? -1 : static_cast<int64_t>(log.off_sample);
+        std::printf("%s%s %s: track %s, sync %s, removal %s, loss %s", kind.name.c_str(), pass ? "trial" : "failure",
+                    plan_text(run, options, plan).c_str(), time_text(log.lock_sample, log.start_sample).c_str(),
+                    time_text(log.sync_sample, log.start_sample).c_str(), time_text(removal, log.start_sample).c_str(),
+                    time_text(log.loss_sample, log.start_sample).c_str());
+        if (reached && !lost_early && log.loss_sample >= 0) std::printf(" (%.1f ms after the removal)", delay);
+        std::printf("\n");
+      }
+    };
+    run_plans(options, run, plans, 6500 * kMs, judge, finished);
+  }
+
+  for (const Class& kind : classes) {
+    std::printf("%s%d removals in %d trials, %d never read track before the removal, %d lost before it, %d synchronized "
+                "before it\n",
+                kind.name.c_str(), kind.removed, kind.trials, kind.never, kind.early, kind.synced);
+    report(kind.name + "reported within 200 ms (trials)", kind.in_time, "all " + std::to_string(kind.trials),
+           kind.in_time == kind.trials);
+    report(kind.name + "slowest report (ms)", kind.removed ? kind.worst : 1e9, "<= 200",
+           kind.removed > 0 && kind.worst <= 200.0);
+  }
+}
+
+// three signals with data bits on one front end, 30 and 35 dB-Hz static and 40 dB-Hz on a Doppler ramp of
+// 50 Hz/s of either sign; a channel passes when it reads track and is not lost in the 10 s that follow
+void hold_mix(const Options& options) {
+  const int run_count = options.count ? options.count : 48;
+  struct Class {
+    std::string name;
+    double level;
+    double rate;
+    std::string figure;
+    int trials = 0, locked = 0, kept = 0;
+  };
+  std::vector<Class> classes = {{"holdmix 30 dB-Hz", 30.0, 0.0, "lock kept 10 s"},
+                                {"holdmix 35 dB-Hz", 35.0, 0.0, "no loss in 10 s"},
+                                {"holdmix 40 dB-Hz 50 Hz/s", 40.0, 50.0, "lock kept 10 s"}};
+  const uint64_t hold = 10000 * kMs;
+  auto finished = [&](const Bench& bench) {
+    for (const ChannelLog& log : bench.logs())
+      if (log.loss_sample < 0 && (log.lock_sample < 0 || bench.count() < static_cast<uint64_t>(log.lock_sample) + hold))
+        return false;
+    return true;
+  };
+
+  for (int run = 0; run < run_count; ++run) {
+    Random random = run_random(options, run);
+    const std::vector<int> prns = draw_prns(random, static_cast<int>(classes.size()));
+    std::vector<Plan> plans;
+    for (size_t index = 0; index < classes.size(); ++index) {
+      const bool falling = random.uniform() < 0.5;
+      const double rate = falling && classes[index].rate > 0.0 ? -classes[index].rate : classes[index].rate;
+      plans.push_back(hit_like(random, prns[index], classes[index].level, rate, false));
+    }
+    auto judge = [&](Bench& bench, int index, const Plan& plan) {
+      Class& kind = classes[index];
+      const ChannelLog& log = bench.logs()[index];
+      const uint64_t held = static_cast<uint64_t>(log.lock_sample) + hold;
+      const bool pass = log.lock_sample >= 0 && bench.count() >= held &&
+                        (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held);
+      ++kind.trials;
+      if (log.lock_sample >= 0) ++kind.locked;
+      if (pass) ++kind.kept;
+      if (!pass || options.verbose)
+        std::printf("%s %s %s: track %s, loss %s\n", kind.name.c_str(), pass ? "trial" : "failure",
+                    plan_text(run, options, plan).c_str(), time_text(log.lock_sample, log.start_sample).c_str(),
+                    time_text(log.loss_sample, log.start_sample).c_str());
+    };
+    // a track as late as PULL_IN_TIME after the start still has its 10 s
+    run_plans(options, run, plans, 13100 * kMs, judge, finished);
+  }
+
+  for (const Class& kind : classes) {
+    std::printf("%s: %d of %d reached track, %d of them kept it 10 s\n", kind.name.c_str(), kind.locked, kind.trials,
+                kind.kept);
+    report(kind.name + ": " + kind.figure + " (trials)", kind.kept, "all " + std::to_string(kind.trials),
+           kind.kept == kind.trials);
+  }
+}
+
 uint32_t parse_number(const char* text) { return static_cast<uint32_t>(std::strtoul(text, nullptr, 0)); }
 
 }  // namespace
@@ -694,8 +887,12 @@ int main(int argc, char** argv) {
     loss(options);
   else if (options.suite == "noise")
     noise(options);
+  else if (options.suite == "lossmix")
+    loss_mix(options);
+  else if (options.suite == "holdmix")
+    hold_mix(options);
   else {
-    std::fprintf(stderr, "usage: trk_trials {pullin,track30,track40,code35,bits,cn0,loss,noise} [--seed N] [--count N] "
+    std::fprintf(stderr, "usage: trk_trials {pullin,track30,track40,code35,bits,cn0,loss,noise,lossmix,holdmix} [--seed N] [--count N] "
                          "[--reg ADDRESS=VALUE] [--levels 30,45] [--check] [--verbose]\n");
     return 2;
   }
