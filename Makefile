@@ -199,9 +199,11 @@ detection:
 	$(PYTHON) dv/run_tests.py --jobs $(NPROC) --logs $(BUILD_DIR)/tests model_detection model_false_alarm \
 		model_detection_bound
 
-# tracking targets on the tracking model, seeds 80,000 and up (about 5 minutes, four processes)
+# tracking targets on the tracking model, seeds 80,000 and up, four processes
+# holdmix is listed first so that it starts first, because it alone takes about 11 minutes of one core and the
+# other suites about 5 minutes on the four processes
 TRK_TRIALS := $(PYTHON) dv/py/sacq_tools.py trk_trials
-TRK_SUITES := bits:84000 pullin:80000 cn0:85000 track30:81000 track40:82000 code35:83000 loss:86000 noise:87000
+TRK_SUITES := holdmix:92000 bits:84000 pullin:80000 cn0:85000 track30:81000 track40:82000 code35:83000 loss:86000 noise:87000 lossmix:91000
 
 tracking:
 	@mkdir -p $(BUILD_DIR)/tracking
