@@ -469,7 +469,7 @@ The engine holds for each channel a loop state that a start seeds and every dump
 Seeding
 ~~~~~~~
 
-A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filter ``LF = 2^22`` (a quarter turn) with ``ok = bad = 0``, no block in progress (``block_active = 0``, ``IB = QB = IH = QH = AB = IMAX = IMIN = 0``), the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. It also records whether the start has data bits. The loop registers (``IF_STEP``, ``PLL_PULL_IN``, ``PLL_TRACK``, ``FLL_GAIN``, ``DLL_GAIN``, ``LOCK_CFG``, ``LOCK_TIME``, ``PULL_IN_CFG`` and ``CN0_CFG``) can be written only while every channel is idle. A write while any channel is busy is refused with ``PSLVERR`` and changes nothing, so every dump of a run uses the same values and the results never depend on the order in which the engine serves the channels.
+A start with carrier step ``C0`` seeds ``W = sign_extend(C0 - IF_STEP mod 2^32) << 24`` (56 bits), the previous prompt ``IPp = QPp = 0``, the lock filter ``LF = 2^22`` (a quarter turn) with ``ok = bad = 0``, no block in progress (``block_active = 0``, ``IB = QB = IH = QH = AB = IW = IMAX = IMIN = 0``), the counters ``pull_ms = lock_count = loss_count = 0``, mode pull-in, the bit synchronizer cleared (histogram, ``best``, ``best_count``, ``second`` all 0, not synchronized), the bit state cleared (``bit_active = 0``, ``bit_index = 0``) and the C/N0 sums ``S1 = S2 = 0`` with ``cn0_count = 0`` and ``CN0 = 0``. It also records whether the start has data bits. The loop registers (``IF_STEP``, ``PLL_PULL_IN``, ``PLL_TRACK``, ``FLL_GAIN``, ``DLL_GAIN``, ``LOCK_CFG``, ``LOCK_TIME``, ``PULL_IN_CFG`` and ``CN0_CFG``) can be written only while every channel is idle. A write while any channel is busy is refused with ``PSLVERR`` and changes nothing, so every dump of a run uses the same values and the results never depend on the order in which the engine serves the channels.
 
 The code step of a start is ``R0 = 2^28 + aid(C0 - IF_STEP)``, with ``aid(d) = (sign_extend(d) x 43,577) >> 26`` for a 32-bit difference ``d`` read as signed. 43,577 is 2^26 / 1,540 rounded, so ``aid`` scales a carrier Doppler step to the code Doppler step.
 
@@ -531,17 +531,17 @@ The lock detector works on the prompt summed coherently over a block of periods,
      - ``m = BIT_POSITION``
      - ``m = (BIT_POSITION + 19) mod 20``
 
-A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and every dump of its block keeps the extremes of the in-phase prefix sums: the dump that starts the block sets ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and every other dump sets ``IMAX = max(IMAX, IB)`` and ``IMIN = min(IMIN, IB)`` with the new ``IB`` (``IH`` and ``QH`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 21-bit magnitudes, which ten prompts at full scale cannot exceed). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
+A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and its weak test spans the window of 20 periods from ``m = 0`` to ``m = 19`` rather than a block. For such a channel the dump with ``m = 10`` adds ``|IP|`` to ``AB`` rather than setting it, so that ``AB`` sums the window, and every dump keeps the window's in-phase sum ``IW`` and the extremes of its prefix sums: the dump with ``m = 0`` sets ``IW = IP``, ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and every other dump adds ``IP`` to ``IW`` and sets ``IMAX = max(IMAX, IW)`` and ``IMIN = min(IMIN, IW)`` with the new ``IW`` (``IH``, ``QH`` and ``IW`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 22-bit magnitudes, which 20 prompts at full scale cannot exceed). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
 
 A 10-period block may hold a data bit edge at an unknown period. When it closes, its sums are compared with the sums that a bit change after the fifth period would give, ``DI = 2 IH - IB`` and ``DQ = 2 QH - QB``, and when ``DI^2 + DQ^2 > IB^2 + QB^2`` the block takes ``(IB, QB) = (DI, DQ)`` (48-bit unsigned squares, 24-bit signed ``DI`` and ``DQ``). A bit edge then costs at most half of the block's amplitude, and on noise alone the choice by magnitude leaves the phase error as evenly spread as before. Blocks of 1 and 20 periods are taken as they are.
 
 When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``u = |z|`` of ``vector(scale(a, b))``, the block's phase error in 2^-16 cycle (0 to 16,384), or ``u = 16,384`` when ``IB = QB = 0``. With ``s = LOCK_SHIFT`` for a block of 10 periods, ``s = SYNC_SHIFT`` for a block of 20 periods and ``s = min(LOCK_SHIFT + 3, 15)`` for a block of one period, the lock filter becomes ``LF' = LF + (((u << 8) - LF) >> s)`` (24-bit signed, never negative). A block that closes on a weak dump sets ``LF' = 2^22`` instead. Only a dump that finds the channel in track can be weak, and it is weak when
 
 - the dump finds the channel synchronized and the block it closes has ``2 |IB| < AB`` (``IB`` as summed, before any negation),
-- the dump finds a channel with data bits not synchronized and the 10-period block it closes has ``3 M < 2 AB``, with ``M = max(2 IMAX - IB, IB - 2 IMIN)`` and ``IB`` as summed (``M`` is never negative, and ``3 M`` and ``2 AB`` are compared without wrap),
+- the dump finds a channel with data bits not synchronized, has ``m = 19`` and ``3 M < 2 AB``, with ``M = max(2 IMAX - IW, IW - 2 IMIN)`` (``M`` is never negative, and ``3 M`` and ``2 AB`` are compared without wrap),
 - the channel has no data bits, the dump has ``m = 9`` or ``m = 19`` and ``2 IH < 3 QH`` after this dump's window step.
 
-A channel without data bits uses ``IH`` and ``QH`` for window sums of ten periods, and never copies block sums into them: the dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization a 10-period block holds at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the block gives, so it keeps the whole amplitude of the block wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. A weak dump sets ``bad``, which then holds until several blocks in phase have followed, so noise that makes most blocks weak keeps ``loss_count`` rising. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
+A channel without data bits uses ``IH`` and ``QH`` for window sums of ten periods, and never copies block sums into them: the dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. A window of 20 periods separates noise from a weak signal far better than a block of 10, whose test noise passes about half the time and a signal at 30 dB-Hz meets often enough to lose channels that would hold lock. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. A weak dump sets ``bad``, which then holds until several blocks in phase have followed, so noise that makes most blocks weak keeps ``loss_count`` rising. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
