@@ -310,24 +310,31 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   if (block_start) {
     state.ib = static_cast<int32_t>(ip);
     state.qb = static_cast<int32_t>(qp);
-    state.ab = static_cast<uint32_t>(magnitude(ip));
+    // before sync AB runs on over the whole window from m = 0 to m = 19
+    const uint64_t carried = ten_periods && m == 10 ? state.ab : 0;
+    state.ab = static_cast<uint32_t>((carried + magnitude(ip)) & 0x7fffff);
     state.block_active = true;
-    if (ten_periods) {
-      state.imax = static_cast<int32_t>(std::max<int64_t>(0, ip));
-      state.imin = static_cast<int32_t>(std::min<int64_t>(0, ip));
-    }
   } else if (state.block_active) {
     state.ib = static_cast<int32_t>(wrap(state.ib + ip, 23));
     state.qb = static_cast<int32_t>(wrap(state.qb + qp, 23));
     state.ab = static_cast<uint32_t>((state.ab + magnitude(ip)) & 0x7fffff);
-    if (ten_periods) {
-      state.imax = std::max(state.imax, state.ib);
-      state.imin = std::min(state.imin, state.ib);
-    }
   }
   if (ten_periods && m % 10 == 4) {
     state.ih = state.ib;
     state.qh = state.qb;
+  }
+
+  // in-phase window sum and its prefix extremes before sync
+  if (ten_periods) {
+    if (m == 0) {
+      state.iw = static_cast<int32_t>(ip);
+      state.imax = static_cast<int32_t>(std::max<int64_t>(0, ip));
+      state.imin = static_cast<int32_t>(std::min<int64_t>(0, ip));
+    } else {
+      state.iw = static_cast<int32_t>(wrap(state.iw + ip, 23));
+      state.imax = std::max(state.imax, state.iw);
+      state.imin = std::min(state.imin, state.iw);
+    }
   }
 
   // ten-period window sums of the prompt magnitudes without data bits
@@ -365,9 +372,10 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
       if (state.no_bits) {
         weak = m % 10 == 9 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
       } else if (ten_periods) {
-        // the largest in-phase sum of a sign change after any one period
-        const int64_t most = std::max(2 * int64_t{state.imax} - summed, summed - 2 * int64_t{state.imin});
-        weak = 3 * most < 2 * int64_t{state.ab};
+        // the largest in-phase sum of a sign change after any one period of the window
+        const int64_t window = state.iw;
+        const int64_t most = std::max(2 * int64_t{state.imax} - window, window - 2 * int64_t{state.imin});
+        weak = m == 19 && 3 * most < 2 * int64_t{state.ab};
       } else {
         weak = 2 * magnitude(summed) < state.ab;
       }

@@ -983,38 +983,55 @@ void test_weak_blocks() {
     return prompts;
   };
 
-  // prefix extremes after seeding, at block starts and over a block
+  auto u_of = [](int64_t ib, int shift) {
+    return int64_t{std::abs(vectoring(shift >= 0 ? ib << shift : ib >> -shift, 0).angle)};
+  };
+
+  // IW and its prefix extremes run on from m = 0 to m = 19, and AB with them
   {
     Model::LoopState state = channel(false, false);
+    state.iw = 999;
     state.imax = 1234;
     state.imin = -567;
     Model::loop_seed(state, 0, false);
-    check(state.imax == 0 && state.imin == 0, "seeding clears IMAX and IMIN");
+    check(state.iw == 0 && state.imax == 0 && state.imin == 0, "seeding clears IW, IMAX and IMIN");
 
-    block(state, 0, in_phase({2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000, 2000}));
-    check(state.imax == 20000 && state.imin == 0, "IMAX %.0f IMIN %.0f after a constant block", state.imax, state.imin);
-    loop_step(state, config, 10, -300, 0);
-    check(state.imax == 0 && state.imin == -300, "a block start at m = 10 gives IMAX %.0f IMIN %.0f", state.imax,
-          state.imin);
-    loop_step(state, config, 11, 800, 0);
-    check(state.ib == 500 && state.imax == 500 && state.imin == -300, "IMAX %.0f IMIN %.0f after IB = 500", state.imax,
-          state.imin);
-    loop_step(state, config, 12, -1000, 0);
-    check(state.ib == -500 && state.imax == 500 && state.imin == -500, "IMAX %.0f IMIN %.0f after IB = -500",
-          state.imax, state.imin);
-    for (int m = 13; m < 20; ++m) loop_step(state, config, m, 0, 0);
+    // S = 300, -500, -300 to m = 9, then -700 and 800
+    block(state, 0, in_phase({300, -800, 200, 0, 0, 0, 0, 0, 0, 0}));
+    check(state.iw == -300 && state.imax == 300 && state.imin == -500 && state.ab == 1300,
+          "IW %.0f IMAX %.0f IMIN %.0f at m = 9", state.iw, state.imax, state.imin);
+    loop_step(state, config, 10, -400, 0);
+    check(state.ib == -400 && state.iw == -700 && state.imax == 300 && state.imin == -700 && state.ab == 1700,
+          "the block start at m = 10 keeps the window: IW %.0f IMIN %.0f AB %.0f", state.iw, state.imin, state.ab);
+    loop_step(state, config, 11, 1500, 0);
+    check(state.ib == 1100 && state.iw == 800 && state.imax == 800 && state.imin == -700 && state.ab == 3200,
+          "IW %.0f IMAX %.0f AB %.0f at m = 11", state.iw, state.imax, state.ab);
+    for (int m = 12; m < 20; ++m) loop_step(state, config, m, 0, 0);
     loop_step(state, config, 0, 700, 0);
-    check(state.imax == 700 && state.imin == 0, "a block start at m = 0 gives IMAX %.0f IMIN %.0f", state.imax,
-          state.imin);
+    check(state.iw == 700 && state.imax == 700 && state.imin == 0 && state.ab == 700,
+          "m = 0 starts a window: IW %.0f IMAX %.0f AB %.0f", state.iw, state.imax, state.ab);
+    loop_step(state, config, 1, -900, 0);
+    check(state.iw == -200 && state.imax == 700 && state.imin == -200 && state.ab == 1600,
+          "IW %.0f IMIN %.0f AB %.0f at m = 1", state.iw, state.imin, state.ab);
 
     // only a channel with data bits before sync keeps them
     Model::LoopState plain = channel(true, true);
     block(plain, 0, in_phase({2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000}));
-    check(plain.imax == 0 && plain.imin == 0, "a channel without data bits keeps IMAX %.0f IMIN %.0f", plain.imax,
-          plain.imin);
+    check(plain.iw == 0 && plain.imax == 0 && plain.imin == 0,
+          "a channel without data bits keeps IW %.0f IMAX %.0f IMIN %.0f", plain.iw, plain.imax, plain.imin);
+
+    // a synchronized block that starts at m = 10 sets AB and leaves IW alone
+    Model::LoopState synced = channel(true, false);
+    synced.synced = true;
+    synced.best = 10;
+    synced.ab = 5000;
+    synced.iw = 300;
+    loop_step(synced, config, 10, -700, 0);
+    check(synced.block_active && synced.ab == 700 && synced.iw == 300,
+          "a synchronized block at m = 10 gives AB %.0f IW %.0f", synced.ab, synced.iw);
   }
 
-  // clean bit edges after periods 1, 3 and 8: M = AB = 10,000 wherever the edge falls, so none is weak
+  // clean bit edges after periods 1, 3 and 8 of the first block, which takes B or D by magnitude at m = 9
   {
     const int edges[3] = {1, 3, 8};
     const int32_t high[3] = {1000, 3000, 8000};
@@ -1027,63 +1044,102 @@ void test_weak_blocks() {
       Model::LoopState state = channel(true, false);
       block(state, 0, in_phase(values));
       // 8,000 and 6,000 have 13 bits
-      const int64_t u = std::abs(vectoring(int64_t{std::abs(chosen[k])} << 7, 0).angle);
+      const int64_t u = u_of(std::abs(chosen[k]), 7);
       check(state.imax == high[k] && state.imin == low[k] && state.ib == chosen[k] && state.ab == 10000 &&
                 state.lf == filtered(locked, u, 2) && state.ok,
             "a bit edge after period %.0f gives LF %.0f", edges[k], state.lf);
     }
   }
 
-  // an edge after period 2 with noise: S = 500, 800, 200, 0, -500, -400, -1,100, -1,400, -1,000, -1,500,
-  // M = max(1,600 + 1,500, -1,500 + 3,000) = 3,100 and 3 M = 9,300 is not below 2 AB = 8,200, although
-  // 2 |IB| = 3,000 is below AB = 4,100
+  // a noisy edge after period 2: B = (-1,500, 300) against D = (500, -100) keeps B, 11 bits
   {
     Model::LoopState state = channel(true, false);
     const std::vector<Prompt> noisy = {{500, 200},   {300, -100}, {-600, 300}, {-200, -400}, {-500, 100},
                                        {100, 0},     {-700, -200}, {-300, 300}, {400, -100},  {-500, 200}};
     block(state, 0, noisy);
-    // B = (-1,500, 300) against D = (500, -100) keeps B, 11 bits
     const int64_t u = std::abs(vectoring(1500 << 9, -(300 << 9)).angle);
     check(state.imax == 800 && state.imin == -1500 && state.ib == -1500 && state.qb == 300 && state.ab == 4100 &&
               state.lf == filtered(locked, u, 2),
           "a noisy edge after period 2 gives LF %.0f", state.lf);
   }
 
-  // a noise pair ahead of an edge after period 7: S = 1,500, 0, 1,000 to 5,000, 4,000, 3,000, 2,000, M from the
-  // summed IB = 2,000 is max(10,000 - 2,000, 2,000) = 8,000 and 3 M = 24,000 is not below 2 AB = 22,000; the
-  // chosen D = 4,000 in place of IB would give M = 6,000 and a weak block
+  // a bit edge at m = 0, 7 or 13: M = AB = 20,000 wherever it falls, so no window is weak
   {
-    Model::LoopState state = channel(true, false);
-    block(state, 0, in_phase({1500, -1500, 1000, 1000, 1000, 1000, 1000, -1000, -1000, -1000}));
-    // D = (4,000, 0) has 12 bits
-    const int64_t u = std::abs(vectoring(4000 << 8, 0).angle);
-    check(state.imax == 5000 && state.imin == 0 && state.ib == 4000 && state.ab == 11000 &&
-              state.lf == filtered(locked, u, 2),
-          "M takes IB as summed, LF %.0f", state.lf);
+    const int edges[3] = {0, 7, 13};
+    const int32_t sums[3] = {-20000, -6000, 6000};
+    const int32_t high[3] = {0, 7000, 13000};
+    const int32_t low[3] = {-20000, -6000, 0};
+    // |IB| taken by the blocks: B = -10,000 twice; D = 6,000 against B = 4,000, then B = -10,000;
+    // B = 10,000, then D = 6,000 against B = -4,000 (14 and 13 bits)
+    const int32_t first[3] = {10000, 6000, 10000};
+    const int32_t second[3] = {10000, 10000, 6000};
+    for (int k = 0; k < 3; ++k) {
+      std::vector<int> values;
+      for (int m = 0; m < 20; ++m) values.push_back(m < edges[k] ? 1000 : -1000);
+      Model::LoopState state = channel(true, false);
+      const Result result = block(state, 0, in_phase(values));
+      const int64_t u_first = first[k] == 10000 ? u_of(10000, 6) : u_of(6000, 7);
+      const int64_t u_second = second[k] == 10000 ? u_of(10000, 6) : u_of(6000, 7);
+      const int64_t expected = filtered(filtered(locked, u_first, 2), u_second, 2);
+      check(state.iw == sums[k] && state.imax == high[k] && state.imin == low[k],
+            "a bit edge at m = %.0f gives IW %.0f IMAX %.0f", edges[k], state.iw, state.imax);
+      check(state.ab == 20000 && state.lf == expected && result.phase_lock && !state.bad,
+            "a bit edge at m = %.0f gives LF %.0f, expected %.0f", edges[k], state.lf, expected);
+    }
   }
 
-  // noise-like signs: S = 700, 400, 900, 0, 200, 600, 0, 800, 700, 400, M = max(1,800 - 400, 400) = 1,400,
-  // and 3 M = 4,200 is below 2 AB = 9,600
-  const std::vector<Prompt> noise = in_phase({700, -300, 500, -900, 200, 400, -600, 800, -100, -300});
+  // one prompt of -2,000 in a bit of 1,000: judged alone, the block of m = 10 to 19 would be weak with the
+  // prompt at m = 14 (M = 7,000 against AB = 11,000) and not with it at m = 10 (M = AB = 11,000); the window
+  // has IW = IMAX = M = 17,000 and AB = 21,000 for either place, so it is not weak, and both blocks keep B
+  // (10,000 and 7,000, as D = -3,000 is smaller)
   {
-    Model::LoopState state = channel(true, false);
-    const Result result = block(state, 0, noise);
-    check(state.imax == 900 && state.imin == 0 && state.ab == 4800 && state.lf == 1 << 22 && state.bad &&
-              !result.phase_lock,
-          "a block of noise-like signs gives LF %.0f", state.lf);
+    const int places[2] = {14, 10};
+    const int64_t expected = filtered(filtered(locked, u_of(10000, 6), 2), u_of(7000, 7), 2);
+    for (const int place : places) {
+      std::vector<int> values(20, 1000);
+      values[place] = -2000;
+      Model::LoopState state = channel(true, false);
+      const Result result = block(state, 0, in_phase(values));
+      check(state.iw == 17000 && state.imax == 17000 && state.imin == 0 && state.ab == 21000 && state.ib == 7000 &&
+                state.lf == expected && result.phase_lock && !state.bad,
+            "one prompt of the other sign at m = %.0f gives LF %.0f, expected %.0f", place, state.lf, expected);
+    }
   }
 
-  // the same block in pull-in is filtered: D = (0, 0) keeps B = (400, 0), 9 bits
+  // noise-like signs over the window: S = 700, 400, 900, 0, 200, 600, 0, 800, 700, 400, then 0, 600, 400,
+  // -100, 200, -500, -400, 0, -300, -100, so IW = -100, IMAX = 900, IMIN = -500, M = max(1,800 + 100,
+  // -100 + 1,000) = 1,900 and 3 M = 5,700 is below 2 AB = 17,000
+  const std::vector<Prompt> noise = in_phase({700, -300, 500, -900, 200, 400, -600, 800, -100, -300,
+                                              -400, 600, -200, -500, 300, -700, 100, 400, -300, 200});
+  // the blocks keep B = (400, 0) with IH = 200 and D = (0, 0), and B = (-500, 0) with IH = -200 and
+  // D = (100, 0), both 9 bits
+  const int64_t u_noise_first = u_of(400, 11), u_noise_second = u_of(500, 11);
+  {
+    Model::LoopState state = channel(true, false);
+    const std::vector<Prompt> head(noise.begin(), noise.begin() + 10);
+    block(state, 0, head);
+    // judged alone, this block would be weak with M = 1,400 against AB = 4,800
+    check(state.ib == 400 && state.ab == 4800 && state.lf == filtered(locked, u_noise_first, 2) && state.ok &&
+              !state.bad,
+          "the close at m = 9 runs no weak test, LF %.0f", state.lf);
+    const std::vector<Prompt> tail(noise.begin() + 10, noise.end());
+    const Result result = block(state, 10, tail);
+    check(state.iw == -100 && state.imax == 900 && state.imin == -500 && state.ab == 8500,
+          "noise window IW %.0f IMAX %.0f IMIN %.0f", state.iw, state.imax, state.imin);
+    check(state.lf == 1 << 22 && state.bad && !result.phase_lock && state.loss_count == 1,
+          "a window of noise-like signs gives LF %.0f", state.lf);
+  }
+
+  // the same window in pull-in is filtered
   {
     Model::LoopState state = channel(false, false);
     block(state, 0, noise);
-    const int64_t u = std::abs(vectoring(400 << 11, 0).angle);
-    check(state.ib == 400 && state.lf == filtered(locked, u, 2) && !state.bad, "a weak block in pull-in is filtered, LF %.0f",
+    const int64_t expected = filtered(filtered(locked, u_noise_first, 2), u_noise_second, 2);
+    check(state.ib == -500 && state.lf == expected && !state.bad, "a weak window in pull-in is filtered, LF %.0f",
           state.lf);
   }
 
-  // B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken, S peaks at 3,500, and
-  // M = max(7,000 - 3,000, 3,000) = 4,000 against AB = 4,000 is not weak
+  // a half-turned first block: B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken
   {
     Model::LoopState state = channel(true, false);
     const std::vector<Prompt> turned = {{2000, 2500}, {0, 0}, {0, 0}, {0, 0}, {0, 0},
@@ -1094,46 +1150,92 @@ void test_weak_blocks() {
     check(std::fabs(u - std::atan2(5.0, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (1, 5) is %.0f", u);
     check(state.ib == 1000 && state.qb == 5000 && state.ab == 4000 && state.imax == 3500 && state.imin == 0 &&
               state.lf == filtered(locked, u, 2) && !state.bad,
-          "a half-turned block with M = AB gives LF %.0f", state.lf);
+          "a half-turned block gives LF %.0f", state.lf);
   }
 
-  // a bit change after the fifth period: B = 0, D = (10,000, 0) with 14 bits, M = 10,000
+  // a bit edge at m = 15: the second block has B = 0 and takes D = (10,000, 0), 14 bits, and the window
+  // has IW = 10,000, IMAX = 15,000 and M = AB = 20,000
   {
     Model::LoopState state = channel(true, false);
-    std::vector<Prompt> edge;
-    for (int k = 0; k < 10; ++k) edge.push_back({k < 5 ? 1000 : -1000, 0});
-    block(state, 10, edge);
-    const int64_t u = std::abs(vectoring(10000 << 6, 0).angle);
-    check(u <= 8 && state.ib == 10000 && state.lf == filtered(locked, u, 2) && state.ok,
-          "a bit change after the fifth period gives LF %.0f", state.lf);
+    std::vector<int> values;
+    for (int m = 0; m < 20; ++m) values.push_back(m < 15 ? 1000 : -1000);
+    block(state, 0, in_phase(values));
+    const int64_t u = u_of(10000, 6);
+    check(u <= 8 && state.ib == 10000 && state.iw == 10000 && state.imax == 15000 &&
+              state.lf == filtered(filtered(locked, u, 2), u, 2) && state.ok,
+          "a bit change after the fifth period of the second block gives LF %.0f", state.lf);
   }
 
-  // S = 1,000 to 6,000, 5,250, 4,500, 5,250, 6,000: M = 6,000 and AB = 9,000, so 3 M = 2 AB and the block is
-  // filtered, and B = 6,000 against D = 4,000 with 13 bits
+  // S = 1,000 to 6,000, 5,250, 4,500, 5,250, 6,000 twice over: IW = IMAX = M = 12,000 and AB = 18,000, so
+  // 3 M = 2 AB and the window is filtered; both blocks keep B = 6,000 against D = 4,000, 13 bits
   {
+    const std::vector<int> half = {1000, 1000, 1000, 1000, 1000, 1000, -750, -750, 750, 750};
+    std::vector<int> values = half;
+    values.insert(values.end(), half.begin(), half.end());
     Model::LoopState state = channel(true, false);
-    block(state, 0, in_phase({1000, 1000, 1000, 1000, 1000, 1000, -750, -750, 750, 750}));
-    const int64_t u = std::abs(vectoring(6000 << 7, 0).angle);
-    check(state.ib == 6000 && state.ab == 9000 && state.imax == 6000 && state.imin == 0 &&
-              state.lf == filtered(locked, u, 2),
-          "a 10-period block at 3 M = 2 AB gives LF %.0f", state.lf);
+    block(state, 0, in_phase(values));
+    const int64_t u = u_of(6000, 7);
+    const int64_t tie = filtered(filtered(locked, u, 2), u, 2);
+    check(state.iw == 12000 && state.ab == 18000 && state.imax == 12000 && state.imin == 0 && state.lf == tie,
+          "a window at 3 M = 2 AB gives LF %.0f, expected %.0f", state.lf, tie);
 
-    // -751 and 751 keep S between 4,499 and 6,000, so M = 6,000 and AB = 9,002 make it weak
-    block(state, 10, in_phase({1000, 1000, 1000, 1000, 1000, 1000, -751, -750, 751, 750}));
-    check(state.ib == 6000 && state.ab == 9002 && state.imax == 6000 && state.lf == 1 << 22,
-          "a 10-period block just past 3 M = 2 AB gives LF %.0f", state.lf);
+    // -751 and 751 in the second half keep S between 10,499 and 12,000, so AB = 18,002 makes it weak
+    values[16] = -751;
+    values[18] = 751;
+    block(state, 0, in_phase(values));
+    check(state.iw == 12000 && state.ab == 18002 && state.imax == 12000 && state.lf == 1 << 22,
+          "a window just past 3 M = 2 AB gives LF %.0f", state.lf);
   }
 
-  // the dump at m = 9 that synchronizes judges the block it closes by M: bin 9 reaches 3 against a second
-  // of 1 for a margin of 2, S = 600, 1,000, 500, 200, 0, 700, 1,000, 1,100, 1,300, 500, M = 2,100, AB = 4,100
+  // 20 prompts at the 18-bit extremes: IW, AB, IMAX and IMIN reach 2,621,420 or 2,621,440, past 21 bits, and
+  // 3 M of up to 7,864,320 is compared with 2 AB without wrap; the blocks of 1,310,710 and -1,310,720 have
+  // 21 bits and are shifted down by one
+  {
+    Model::LoopState high = channel(true, false);
+    block(high, 0, in_phase(std::vector<int>(20, 131071)));
+    const int64_t u_high = u_of(1310710, -1);
+    check(high.iw == 2621420 && high.ab == 2621420 && high.imax == 2621420 && high.imin == 0,
+          "full-scale window IW %.0f AB %.0f IMAX %.0f", high.iw, high.ab, high.imax);
+    check(high.lf == filtered(filtered(locked, u_high, 2), u_high, 2) && !high.bad,
+          "a full-scale positive window gives LF %.0f", high.lf);
+
+    Model::LoopState low = channel(true, false);
+    block(low, 0, in_phase(std::vector<int>(20, -131072)));
+    const int64_t u_low = u_of(1310720, -1);
+    check(low.iw == -2621440 && low.ab == 2621440 && low.imax == 0 && low.imin == -2621440,
+          "full-scale window IW %.0f AB %.0f IMIN %.0f", low.iw, low.ab, low.imin);
+    check(low.lf == filtered(filtered(locked, u_low, 2), u_low, 2) && !low.bad,
+          "a full-scale negative window gives LF %.0f", low.lf);
+
+    // alternating extremes: S = 131,071 - k and -(k + 1), IW = -10, M = 262,152 against AB = 2,621,430
+    std::vector<int> alternating;
+    for (int m = 0; m < 20; ++m) alternating.push_back(m % 2 ? -131072 : 131071);
+    Model::LoopState noisy = channel(true, false);
+    block(noisy, 0, in_phase(alternating));
+    check(noisy.iw == -10 && noisy.ab == 2621430 && noisy.imax == 131071 && noisy.imin == -10 && noisy.lf == 1 << 22,
+          "an alternating full-scale window gives LF %.0f", noisy.lf);
+  }
+
+  // synchronizing dumps before the window ends, with a margin of 2 or 3
+  struct Histogram {
+    int bin, count, other, other_count;
+  };
+  auto syncing_channel = [&](const Histogram& histogram) {
+    Model::LoopState state = channel(true, false);
+    state.histogram[histogram.bin] = static_cast<uint8_t>(histogram.count);
+    state.histogram[histogram.other] = static_cast<uint8_t>(histogram.other_count);
+    state.best = histogram.bin;
+    state.best_count = histogram.count;
+    state.second = histogram.other_count;
+    return state;
+  };
+
+  // the dump at m = 9 that synchronizes closes its block without a weak test: bin 9 reaches 3 against a
+  // second of 1, B = (500, 0) and D = (-500, 0) tie, so B stays, 9 bits; judged alone, the block would be
+  // weak with M = 2,100 against AB = 4,100
   {
     const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0002FFFF);
-    Model::LoopState state = channel(true, false);
-    state.histogram[9] = 2;
-    state.histogram[15] = 1;
-    state.best = 9;
-    state.best_count = 2;
-    state.second = 1;
+    Model::LoopState state = syncing_channel({9, 2, 15, 1});
     const std::vector<int> values = {600, 400, -500, -300, -200, 700, 300, 100, 200, -800};
     Result result{};
     bool early = false;
@@ -1142,8 +1244,43 @@ void test_weak_blocks() {
       early = early || (m < 9 && result.bit_sync);
     }
     check(!early && result.bit_sync && result.bit_position == 9 && !state.block_active && state.imax == 1300 &&
-              state.imin == 0 && state.ab == 4100 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
-          "the synchronizing dump at m = 9 closes a weak block, LF %.0f", state.lf);
+              state.ab == 4100 && state.lf == filtered(locked, u_of(500, 11), 2) && !state.bad && result.phase_lock,
+          "the synchronizing dump at m = 9 filters its block, LF %.0f", state.lf);
+  }
+
+  // the noise window synchronized at m = 12, where -200 follows 600 and bin 12 reaches 4 against a second of
+  // 1: the block of m = 10 to 19 is dropped, IW stops at 400 and m = 19 closes nothing
+  {
+    const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0003FFFF);
+    Model::LoopState state = syncing_channel({12, 3, 5, 1});
+    Result result{};
+    bool early = false;
+    for (int m = 0; m < 20; ++m) {
+      result = loop_step(state, syncing, m, noise[m].ip, 0);
+      early = early || (m < 12 && result.bit_sync);
+      if (m == 12)
+        check(result.bit_sync && result.bit_position == 12 && !state.block_active && state.iw == 400,
+              "sync at m = 12 drops the block, IW %.0f", state.iw);
+    }
+    const int64_t expected = filtered(locked, u_noise_first, 2);
+    check(!early && state.synced && !state.block_active && state.iw == 400 && state.imax == 900 && state.imin == 0 &&
+              state.lf == expected && !state.bad && result.phase_lock,
+          "a window that straddles the sync is not judged, LF %.0f, expected %.0f", state.lf, expected);
+  }
+
+  // the same window synchronized at m = 19, where 200 follows -300: the window is closed first and is weak
+  {
+    const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0003FFFF);
+    Model::LoopState state = syncing_channel({19, 3, 5, 1});
+    Result result{};
+    bool early = false;
+    for (int m = 0; m < 20; ++m) {
+      result = loop_step(state, syncing, m, noise[m].ip, 0);
+      early = early || (m < 19 && result.bit_sync);
+    }
+    check(!early && result.bit_sync && result.bit_position == 19 && !state.block_active && state.iw == -100 &&
+              state.ab == 8500 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
+          "the synchronizing dump at m = 19 closes a weak window, LF %.0f", state.lf);
   }
 
   // without data bits IH and QH sum |IP| and |QP| over m = 0 to 9 and 10 to 19, never the block's sums
