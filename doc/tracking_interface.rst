@@ -539,9 +539,9 @@ When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``
 
 - the dump finds the channel synchronized and the block it closes has ``2 |IB| < AB`` (``IB`` as summed, before any negation),
 - the dump finds a channel with data bits not synchronized, has ``m = 19`` and ``3 M < 2 AB``, with ``M = max(2 IMAX - IW, IW - 2 IMIN)`` (``M`` is never negative, and ``3 M`` and ``2 AB`` are compared without wrap),
-- the channel has no data bits, the dump has ``m = 9`` or ``m = 19`` and ``2 IH < 3 QH`` after this dump's window step.
+- the channel has no data bits, the dump has ``m = 19`` and ``2 IH < 3 QH`` after this dump's window step.
 
-A channel without data bits uses ``IH`` and ``QH`` for window sums of ten periods, and never copies block sums into them: the dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. A window of 20 periods separates noise from a weak signal far better than a block of 10, whose test noise passes about half the time and a signal at 30 dB-Hz meets often enough to lose channels that would hold lock. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. A weak dump sets ``bad``, which then holds until several blocks in phase have followed, so noise that makes most blocks weak keeps ``loss_count`` rising. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
+A channel without data bits uses ``IH`` and ``QH`` for sums over the same window of 20 periods from ``m = 0`` to ``m = 19``, and never copies block sums into them: the dump with ``m = 0`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because over ten periods noise passes them too often for a loss to be seen in time, while a signal that holds lock meets them often enough to be lost (at 30 dB-Hz before synchronization, and at 33 dB-Hz without data bits). A weak dump sets ``bad``, which then holds until several blocks in phase have followed, so noise that makes most blocks weak keeps ``loss_count`` rising. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
