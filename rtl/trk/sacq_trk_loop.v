@@ -139,8 +139,7 @@ module sacq_trk_loop (
   wire [     PREFIX_W-1:0] imax;
   wire [     PREFIX_W-1:0] imin;
   wire [    COUNTER_W-1:0] pull;
-  wire [    COUNTER_W-1:0] lock_count;
-  wire [    COUNTER_W-1:0] loss_count;
+  wire [    COUNTER_W-1:0] mode_count;
   wire                     track;
   wire                     synced;
   wire                     no_bits;
@@ -177,8 +176,7 @@ module sacq_trk_loop (
   wire                     bad_next;
   wire                     lock_write;
   wire [    COUNTER_W-1:0] pull_next;
-  wire [    COUNTER_W-1:0] lock_count_next;
-  wire [    COUNTER_W-1:0] loss_count_next;
+  wire [    COUNTER_W-1:0] mode_count_next;
   wire                     track_next;
   wire                     sync_write;
   wire [       HIST_W-1:0] bin_next;
@@ -230,8 +228,7 @@ module sacq_trk_loop (
       .imax             (imax),
       .imin             (imin),
       .pull             (pull),
-      .lock_count       (lock_count),
-      .loss_count       (loss_count),
+      .mode_count       (mode_count),
       .track            (track),
       .synced           (synced),
       .no_bits          (no_bits),
@@ -267,8 +264,7 @@ module sacq_trk_loop (
       .bad_next         (bad_next),
       .lock_write       (lock_write),
       .pull_next        (pull_next),
-      .lock_count_next  (lock_count_next),
-      .loss_count_next  (loss_count_next),
+      .mode_count_next  (mode_count_next),
       .track_next       (track_next),
       .sync_write       (sync_write),
       .bin_next         (bin_next),
@@ -429,8 +425,7 @@ module sacq_trk_loop (
       .best             (best),
       .track            (track),
       .pull             (pull),
-      .lock_count       (lock_count),
-      .loss_count       (loss_count),
+      .mode_count       (mode_count),
       .alu_issue        (lock_issue),
       .alu_first        (lock_first),
       .alu_negate       (lock_negate),
@@ -455,8 +450,7 @@ module sacq_trk_loop (
       .bad_next         (bad_next),
       .lock_write       (lock_write),
       .pull_next        (pull_next),
-      .lock_count_next  (lock_count_next),
-      .loss_count_next  (loss_count_next),
+      .mode_count_next  (mode_count_next),
       .track_next       (track_next),
       .lost             (lost)
   );

@@ -27,8 +27,7 @@ module sacq_trk_loop_lock (
     best,
     track,
     pull,
-    lock_count,
-    loss_count,
+    mode_count,
     alu_issue,
     alu_first,
     alu_negate,
@@ -53,8 +52,7 @@ module sacq_trk_loop_lock (
     bad_next,
     lock_write,
     pull_next,
-    lock_count_next,
-    loss_count_next,
+    mode_count_next,
     track_next,
     lost
 );
@@ -115,8 +113,7 @@ module sacq_trk_loop_lock (
   input wire [MS_W-1:0] best;
   input wire track;
   input wire [COUNTER_W-1:0] pull;
-  input wire [COUNTER_W-1:0] lock_count;
-  input wire [COUNTER_W-1:0] loss_count;
+  input wire [COUNTER_W-1:0] mode_count;
   output reg alu_issue;
   output reg alu_first;
   output reg alu_negate;
@@ -141,8 +138,7 @@ module sacq_trk_loop_lock (
   output wire bad_next;
   output wire lock_write;
   output wire [COUNTER_W-1:0] pull_next;
-  output wire [COUNTER_W-1:0] lock_count_next;
-  output wire [COUNTER_W-1:0] loss_count_next;
+  output wire [COUNTER_W-1:0] mode_count_next;
   output wire track_next;
   output wire lost;
 
@@ -365,11 +361,9 @@ module sacq_trk_loop_lock (
       .bad            (bad),
       .track          (track),
       .pull           (pull),
-      .lock_count     (lock_count),
-      .loss_count     (loss_count),
+      .mode_count     (mode_count),
       .pull_next      (pull_next),
-      .lock_count_next(lock_count_next),
-      .loss_count_next(loss_count_next),
+      .mode_count_next(mode_count_next),
       .track_next     (track_next),
       .lost           (lost_next)
   );

@@ -29,8 +29,7 @@ module sacq_trk_loop_state (
     imax,
     imin,
     pull,
-    lock_count,
-    loss_count,
+    mode_count,
     track,
     synced,
     no_bits,
@@ -66,8 +65,7 @@ module sacq_trk_loop_state (
     bad_next,
     lock_write,
     pull_next,
-    lock_count_next,
-    loss_count_next,
+    mode_count_next,
     track_next,
     sync_write,
     bin_next,
@@ -110,9 +108,8 @@ module sacq_trk_loop_state (
   localparam integer QPP_LSB = IPP_LSB + ACC_W;
   localparam integer LF_LSB = QPP_LSB + ACC_W;
   localparam integer PULL_LSB = LF_LSB + LOCK_FILTER_W;
-  localparam integer LOCK_COUNT_LSB = PULL_LSB + COUNTER_W;
-  localparam integer LOSS_COUNT_LSB = LOCK_COUNT_LSB + COUNTER_W;
-  localparam integer TRACK_BIT = LOSS_COUNT_LSB + COUNTER_W;
+  localparam integer MODE_COUNT_LSB = PULL_LSB + COUNTER_W;
+  localparam integer TRACK_BIT = MODE_COUNT_LSB + COUNTER_W;
   localparam integer SYNCED_BIT = TRACK_BIT + 1;
   localparam integer NO_BITS_BIT = SYNCED_BIT + 1;
   localparam integer ACTIVE_BIT = NO_BITS_BIT + 1;
@@ -135,7 +132,8 @@ module sacq_trk_loop_state (
   localparam integer CN0_LSB = CN0_COUNT_LSB + COUNT_CN0_W;
   localparam integer IMAX_LSB = CN0_LSB + CN0_W;
   localparam integer IMIN_LSB = IMAX_LSB + PREFIX_W;
-  localparam integer HIST_LSB = IMIN_LSB + PREFIX_W;
+  // the histogram fills the top of the state, and the bits between IMIN and it are spare
+  localparam integer HIST_LSB = STATE_W - MS_PER_BIT * HIST_W;
 
   input wire fe_gclk;
   input wire fe_rst_n;
@@ -169,8 +167,7 @@ module sacq_trk_loop_state (
   output wire [PREFIX_W-1:0] imax;
   output wire [PREFIX_W-1:0] imin;
   output wire [COUNTER_W-1:0] pull;
-  output wire [COUNTER_W-1:0] lock_count;
-  output wire [COUNTER_W-1:0] loss_count;
+  output wire [COUNTER_W-1:0] mode_count;
   output wire track;
   output wire synced;
   output wire no_bits;
@@ -208,8 +205,7 @@ module sacq_trk_loop_state (
   input wire bad_next;
   input wire lock_write;
   input wire [COUNTER_W-1:0] pull_next;
-  input wire [COUNTER_W-1:0] lock_count_next;
-  input wire [COUNTER_W-1:0] loss_count_next;
+  input wire [COUNTER_W-1:0] mode_count_next;
   input wire track_next;
   input wire sync_write;
   input wire [HIST_W-1:0] bin_next;
@@ -248,8 +244,7 @@ module sacq_trk_loop_state (
   assign imax = loop_reg[IMAX_LSB+:PREFIX_W];
   assign imin = loop_reg[IMIN_LSB+:PREFIX_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
-  assign lock_count = loop_reg[LOCK_COUNT_LSB+:COUNTER_W];
-  assign loss_count = loop_reg[LOSS_COUNT_LSB+:COUNTER_W];
+  assign mode_count = loop_reg[MODE_COUNT_LSB+:COUNTER_W];
   assign track = loop_reg[TRACK_BIT];
   assign synced = loop_reg[SYNCED_BIT];
   assign no_bits = loop_reg[NO_BITS_BIT];
@@ -398,8 +393,7 @@ module sacq_trk_loop_state (
     end
     if (lock_write) begin
       loop_reg[PULL_LSB+:COUNTER_W] <= pull_next;
-      loop_reg[LOCK_COUNT_LSB+:COUNTER_W] <= lock_count_next;
-      loop_reg[LOSS_COUNT_LSB+:COUNTER_W] <= loss_count_next;
+      loop_reg[MODE_COUNT_LSB+:COUNTER_W] <= mode_count_next;
       loop_reg[TRACK_BIT] <= track_next;
     end
     // The histogram ends at the top of the state word, so the write of a

@@ -5,11 +5,9 @@ module sacq_trk_loop_update (
     input  wire        bad,
     input  wire        track,
     input  wire [15:0] pull,
-    input  wire [15:0] lock_count,
-    input  wire [15:0] loss_count,
+    input  wire [15:0] mode_count,
     output wire [15:0] pull_next,
-    output wire [15:0] lock_count_next,
-    output wire [15:0] loss_count_next,
+    output wire [15:0] mode_count_next,
     output wire        track_next,
     output wire        lost
 );
@@ -28,21 +26,23 @@ module sacq_trk_loop_update (
   wire [COUNTER_W-1:0] loss_limit = (lock_time[31:16] == 16'd0) ? COUNTER_ONE : lock_time[31:16];
   wire [COUNTER_W-1:0] pull_limit = (pull_in_cfg[15:0] == 16'd0) ? COUNTER_ONE : pull_in_cfg[15:0];
 
+  // The mode counter is lock_count in pull-in and loss_count in track. Each
+  // of the two stays 0 in the other mode and both are 0 at the switch, so
+  // one field holds both.
+  wire [COUNTER_W-1:0] count_up = (mode_count == COUNTER_MAX) ? mode_count : mode_count + 1'b1;
+  wire [COUNTER_W-1:0] count_down = (mode_count == {COUNTER_W{1'b0}}) ? mode_count : mode_count - 1'b1;
+
   // pull-in
   wire [COUNTER_W-1:0] pull_step = (pull == COUNTER_MAX) ? pull : pull + 1'b1;
-  wire [COUNTER_W-1:0] lock_step = (lock_count == COUNTER_MAX) ? lock_count : lock_count + 1'b1;
-  wire [COUNTER_W-1:0] lock_run = ok ? lock_step : {COUNTER_W{1'b0}};
+  wire [COUNTER_W-1:0] lock_run = ok ? count_up : {COUNTER_W{1'b0}};
   wire locked = !track && (lock_run >= lock_limit);
   wire pull_expired = (pull_step >= pull_limit);
 
   // track, with a loss count that decays
-  wire [COUNTER_W-1:0] loss_up = (loss_count == COUNTER_MAX) ? loss_count : loss_count + 1'b1;
-  wire [COUNTER_W-1:0] loss_down = (loss_count == {COUNTER_W{1'b0}}) ? loss_count : loss_count - 1'b1;
-  wire [COUNTER_W-1:0] loss_run = bad ? loss_up : loss_down;
+  wire [COUNTER_W-1:0] loss_run = bad ? count_up : count_down;
 
   assign pull_next = track ? pull : pull_step;
-  assign lock_count_next = track ? lock_count : locked ? {COUNTER_W{1'b0}} : lock_run;
-  assign loss_count_next = locked ? {COUNTER_W{1'b0}} : track ? loss_run : loss_count;
+  assign mode_count_next = track ? loss_run : locked ? {COUNTER_W{1'b0}} : lock_run;
   assign track_next = track || locked;
   assign lost = track ? (loss_run >= loss_limit) : (!locked && pull_expired);
 
