@@ -287,7 +287,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_filter``
      - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the in-phase prefix extremes of a 10-period block, the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the 20-period window before bit sync (``IW`` and its prefix extremes, and ``AB`` carried across ``m = 10``), the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``
@@ -338,22 +338,24 @@ The loop state of a channel is 640 bits, held as ten 64-bit words in one ``sacq_
      - ``ok``, ``bad``, ``block_active``
    * - [159:155], [167:160], [175:168]
      - ``best`` (also ``BIT_POSITION`` once synchronized), ``best_count``, ``second``
-   * - [198:176], [214:199]
-     - ``bit_sum``, ``bit_index``
+   * - [198:176]
+     - ``IW`` before bit sync, ``bit_sum`` after it
+   * - [214:199]
+     - ``bit_index``
    * - [237:215], [260:238], [283:261], [306:284], [329:307]
      - ``IB``, ``QB``, ``IH``, ``QH``, ``AB``
    * - [357:330], [402:358], [413:403], [421:414]
      - ``S1``, ``S2``, ``cn0_count``, ``CN0``
-   * - [442:422], [463:443]
+   * - [443:422], [465:444]
      - ``IMAX``, ``-IMIN``
-   * - [479:464]
+   * - [479:466]
      - Spare, cleared by the seed
    * - [639:480]
      - Histogram, bin ``m`` at ``480 + 8 m``
 
-``lock_count`` and ``loss_count`` share bits [147:132], because ``lock_count`` is used only in pull-in and ``loss_count`` only in track, each stays 0 in the other mode and both return to 0 at the switch to track, so one counter gives the same results. Neither count can be read in a register or a result.
+Two pairs of fields share their bits, because the state fills the ten words. ``IW`` and ``bit_sum`` share bits [198:176], because ``IW`` is read and written only on dumps that find the channel not synchronized and ``bit_sum`` only on dumps that find it synchronized, and the first synchronized dump with ``m = BIT_POSITION`` loads ``bit_sum`` before any dump reads it, so the ``IW`` left in the bits is never read. On the block step of a synchronized dump the lock unit writes the field back unchanged. ``lock_count`` and ``loss_count`` share bits [147:132], because ``lock_count`` is used only in pull-in and ``loss_count`` only in track, each stays 0 in the other mode and both return to 0 at the switch to track, so one counter gives the same results. Neither count can be read in a register or a result.
 
-A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` is never negative and ``IMIN`` never positive, so both are held as 21-bit magnitudes, twice the range of the specification's 21-bit signed fields, so that a 10-period block of full-scale prompts (1,310,720) cannot wrap them, as the reference model does not. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
+A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` is never negative and ``IMIN`` never positive, so both are held as the specification's 22-bit magnitudes. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
 The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
 
@@ -388,7 +390,7 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - ``D``
    * - Products
      - 19
-     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
+     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IW``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
      - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``

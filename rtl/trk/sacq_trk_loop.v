@@ -136,6 +136,7 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] ih;
   wire [  BLOCK_SUM_W-1:0] qh;
   wire [  BLOCK_SUM_W-1:0] ab;
+  wire [  BLOCK_SUM_W-1:0] iw;
   wire [     PREFIX_W-1:0] imax;
   wire [     PREFIX_W-1:0] imin;
   wire [    COUNTER_W-1:0] pull;
@@ -168,6 +169,7 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] ih_next;
   wire [  BLOCK_SUM_W-1:0] qh_next;
   wire [  BLOCK_SUM_W-1:0] ab_next;
+  wire [  BLOCK_SUM_W-1:0] iw_next;
   wire [     PREFIX_W-1:0] imax_next;
   wire [     PREFIX_W-1:0] imin_next;
   wire                     lf_write;
@@ -225,6 +227,7 @@ module sacq_trk_loop (
       .ih               (ih),
       .qh               (qh),
       .ab               (ab),
+      .iw               (iw),
       .imax             (imax),
       .imin             (imin),
       .pull             (pull),
@@ -256,6 +259,7 @@ module sacq_trk_loop (
       .ih_next          (ih_next),
       .qh_next          (qh_next),
       .ab_next          (ab_next),
+      .iw_next          (iw_next),
       .imax_next        (imax_next),
       .imin_next        (imin_next),
       .lf_write         (lf_write),
@@ -418,6 +422,7 @@ module sacq_trk_loop (
       .ih               (ih),
       .qh               (qh),
       .ab               (ab),
+      .iw               (iw),
       .imax             (imax),
       .imin             (imin),
       .synced           (synced),
@@ -439,6 +444,7 @@ module sacq_trk_loop (
       .ih_next          (ih_next),
       .qh_next          (qh_next),
       .ab_next          (ab_next),
+      .iw_next          (iw_next),
       .imax_next        (imax_next),
       .imin_next        (imin_next),
       .close            (close),

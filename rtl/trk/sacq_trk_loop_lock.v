@@ -20,6 +20,7 @@ module sacq_trk_loop_lock (
     ih,
     qh,
     ab,
+    iw,
     imax,
     imin,
     synced,
@@ -41,6 +42,7 @@ module sacq_trk_loop_lock (
     ih_next,
     qh_next,
     ab_next,
+    iw_next,
     imax_next,
     imin_next,
     close,
@@ -106,6 +108,7 @@ module sacq_trk_loop_lock (
   input wire [BLOCK_SUM_W-1:0] ih;
   input wire [BLOCK_SUM_W-1:0] qh;
   input wire [BLOCK_SUM_W-1:0] ab;
+  input wire [BLOCK_SUM_W-1:0] iw;
   input wire [PREFIX_W-1:0] imax;
   input wire [PREFIX_W-1:0] imin;
   input wire synced;
@@ -127,6 +130,7 @@ module sacq_trk_loop_lock (
   output wire [BLOCK_SUM_W-1:0] ih_next;
   output wire [BLOCK_SUM_W-1:0] qh_next;
   output wire [BLOCK_SUM_W-1:0] ab_next;
+  output wire [BLOCK_SUM_W-1:0] iw_next;
   output wire [PREFIX_W-1:0] imax_next;
   output wire [PREFIX_W-1:0] imin_next;
   output wire close;
@@ -154,8 +158,10 @@ module sacq_trk_loop_lock (
   // block boundaries of the channel as the dump finds it
   wire ten_periods = !no_bits && !synced;
   wire [MS_W-1:0] block_last_ms = (best == {MS_W{1'b0}}) ? LAST_MS : best - 1'b1;
-  wire half_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
-  wire half_end = (ms == HALF_LAST) || (ms == LAST_MS);
+  wire window_first = (ms == {MS_W{1'b0}});
+  wire window_last = (ms == LAST_MS);
+  wire half_start = window_first || (ms == HALF_FIRST);
+  wire half_end = (ms == HALF_LAST) || window_last;
   reg block_start;
   reg block_end;
 
@@ -186,38 +192,46 @@ module sacq_trk_loop_lock (
   wire [BLOCK_SUM_W-1:0] ih_window = half_start ? ip_magnitude : ih + ip_magnitude;
   wire [BLOCK_SUM_W-1:0] qh_window = half_start ? qp_magnitude : qh + qp_magnitude;
 
+  // before bit sync AB runs on across the block start at m = 10, so that it sums the window
+  wire ab_carry = ten_periods && (ms == HALF_FIRST);
+  wire [BLOCK_SUM_W-1:0] ab_start = ab_carry ? ab + ip_magnitude : ip_magnitude;
+
   assign ib_next = block_start ? ip_wide : block_active ? ib + ip_wide : ib;
   assign qb_next = block_start ? qp_wide : block_active ? qb + qp_wide : qb;
-  assign ab_next = block_start ? ip_magnitude : block_active ? ab + ip_magnitude : ab;
+  assign ab_next = block_start ? ab_start : block_active ? ab + ip_magnitude : ab;
   assign ih_next = no_bits ? ih_window : half_copy ? ib_next : ih;
   assign qh_next = no_bits ? qh_window : half_copy ? qb_next : qh;
   assign block_active_next = block_running && !block_end;
 
-  // In-phase prefix extremes of a 10-period block. IMAX is never negative and IMIN never
-  // positive, so both are held as magnitudes (imin is -IMIN), which a full-scale block fits.
+  // In-phase sum of the 20-period window before bit sync and its prefix extremes. IMAX is
+  // never negative and IMIN never positive, so both are held as magnitudes (imin is -IMIN),
+  // which a full-scale window fits. IW shares its bits with bit_sum, so it is written back
+  // unchanged once the channel is synchronized.
+  wire [BLOCK_SUM_W-1:0] iw_step = window_first ? ip_wide : iw + ip_wide;
   wire [BLOCK_SUM_W-1:0] imax_wide = {{(BLOCK_SUM_W - PREFIX_W) {1'b0}}, imax};
   wire [BLOCK_SUM_W-1:0] imin_wide = {{(BLOCK_SUM_W - PREFIX_W) {1'b0}}, imin};
-  wire [BLOCK_SUM_W-1:0] ib_next_negated = -ib_next;
-  wire ib_next_negative = ib_next[BLOCK_SUM_W-1];
-  wire prefix_above = !ib_next_negative && (ib_next > imax_wide);
-  wire prefix_below = ib_next_negative && (ib_next_negated > imin_wide);
-  wire [PREFIX_W-1:0] ib_next_low = ib_next[PREFIX_W-1:0];
-  wire [PREFIX_W-1:0] ib_next_negated_low = ib_next_negated[PREFIX_W-1:0];
+  wire [BLOCK_SUM_W-1:0] iw_step_negated = -iw_step;
+  wire iw_step_negative = iw_step[BLOCK_SUM_W-1];
+  wire prefix_above = !iw_step_negative && (iw_step > imax_wide);
+  wire prefix_below = iw_step_negative && (iw_step_negated > imin_wide);
+  wire [PREFIX_W-1:0] iw_step_low = iw_step[PREFIX_W-1:0];
+  wire [PREFIX_W-1:0] iw_step_negated_low = iw_step_negated[PREFIX_W-1:0];
   reg [PREFIX_W-1:0] imax_step;
   reg [PREFIX_W-1:0] imin_step;
 
   always @(*) begin
     imax_step = imax;
     imin_step = imin;
-    if (block_start) begin
-      imax_step = ib_next_negative ? {PREFIX_W{1'b0}} : ib_next_low;
-      imin_step = ib_next_negative ? ib_next_negated_low : {PREFIX_W{1'b0}};
-    end else if (block_active) begin
-      if (prefix_above) imax_step = ib_next_low;
-      if (prefix_below) imin_step = ib_next_negated_low;
+    if (window_first) begin
+      imax_step = iw_step_negative ? {PREFIX_W{1'b0}} : iw_step_low;
+      imin_step = iw_step_negative ? iw_step_negated_low : {PREFIX_W{1'b0}};
+    end else begin
+      if (prefix_above) imax_step = iw_step_low;
+      if (prefix_below) imin_step = iw_step_negated_low;
     end
   end
 
+  assign iw_next     = ten_periods ? iw_step : iw;
   assign imax_next   = ten_periods ? imax_step : imax;
   assign imin_next   = ten_periods ? imin_step : imin;
   assign block_write = (state == ST_PRODUCTS) && (step == 5'd0);
@@ -331,17 +345,17 @@ module sacq_trk_loop_lock (
   wire [WEAK_W-1:0] ab_weak = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ab};
   wire [WEAK_W-1:0] bit_weak_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ib_magnitude} * BIT_FACTOR;
 
-  // largest in-phase sum of one sign change after any period, M = max(2 IMAX - IB, IB - 2 IMIN)
-  wire [WEAK_W-1:0] ib_weak = {{(WEAK_W - BLOCK_SUM_W) {ib[BLOCK_SUM_W-1]}}, ib};
-  wire [WEAK_W-1:0] rise = ({{(WEAK_W - PREFIX_W) {1'b0}}, imax} << 1) - ib_weak;
-  wire [WEAK_W-1:0] fall = ({{(WEAK_W - PREFIX_W) {1'b0}}, imin} << 1) + ib_weak;
+  // largest in-phase sum of one sign change after any period, M = max(2 IMAX - IW, IW - 2 IMIN)
+  wire [WEAK_W-1:0] iw_weak = {{(WEAK_W - BLOCK_SUM_W) {iw[BLOCK_SUM_W-1]}}, iw};
+  wire [WEAK_W-1:0] rise = ({{(WEAK_W - PREFIX_W) {1'b0}}, imax} << 1) - iw_weak;
+  wire [WEAK_W-1:0] fall = ({{(WEAK_W - PREFIX_W) {1'b0}}, imin} << 1) + iw_weak;
   wire [WEAK_W-1:0] change_peak = (rise > fall) ? rise : fall;
   wire [WEAK_W-1:0] block_weak_sum = change_peak * BLOCK_FACTOR;
   wire [WEAK_W-1:0] block_weak_limit = ab_weak * BLOCK_MAGNITUDE_FACTOR;
   wire [WEAK_W-1:0] window_in_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ih} * WINDOW_IN_FACTOR;
   wire [WEAK_W-1:0] window_quad_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, qh} * WINDOW_QUAD_FACTOR;
   wire bit_weak = synced && (bit_weak_sum < ab_weak);
-  wire block_weak = ten_periods && (block_weak_sum < block_weak_limit);
+  wire block_weak = ten_periods && window_last && (block_weak_sum < block_weak_limit);
   wire window_weak = no_bits && half_end && (window_in_sum < window_quad_sum);
   wire weak_dump = track && (bit_weak || block_weak || window_weak);
 

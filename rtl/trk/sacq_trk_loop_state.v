@@ -26,6 +26,7 @@ module sacq_trk_loop_state (
     ih,
     qh,
     ab,
+    iw,
     imax,
     imin,
     pull,
@@ -57,6 +58,7 @@ module sacq_trk_loop_state (
     ih_next,
     qh_next,
     ab_next,
+    iw_next,
     imax_next,
     imin_next,
     lf_write,
@@ -135,6 +137,10 @@ module sacq_trk_loop_state (
   // the histogram fills the top of the state, and the bits between IMIN and it are spare
   localparam integer HIST_LSB = STATE_W - MS_PER_BIT * HIST_W;
 
+  // IW is used only before bit sync and bit_sum only after it, and the data
+  // bit step loads bit_sum before its first use, so the two share their bits
+  localparam integer IW_LSB = BIT_SUM_LSB;
+
   input wire fe_gclk;
   input wire fe_rst_n;
   input wire ram_sleep;
@@ -164,6 +170,7 @@ module sacq_trk_loop_state (
   output wire [BLOCK_SUM_W-1:0] ih;
   output wire [BLOCK_SUM_W-1:0] qh;
   output wire [BLOCK_SUM_W-1:0] ab;
+  output wire [BLOCK_SUM_W-1:0] iw;
   output wire [PREFIX_W-1:0] imax;
   output wire [PREFIX_W-1:0] imin;
   output wire [COUNTER_W-1:0] pull;
@@ -197,6 +204,7 @@ module sacq_trk_loop_state (
   input wire [BLOCK_SUM_W-1:0] ih_next;
   input wire [BLOCK_SUM_W-1:0] qh_next;
   input wire [BLOCK_SUM_W-1:0] ab_next;
+  input wire [BLOCK_SUM_W-1:0] iw_next;
   input wire [PREFIX_W-1:0] imax_next;
   input wire [PREFIX_W-1:0] imin_next;
   input wire lf_write;
@@ -241,6 +249,7 @@ module sacq_trk_loop_state (
   assign ih = loop_reg[IH_LSB+:BLOCK_SUM_W];
   assign qh = loop_reg[QH_LSB+:BLOCK_SUM_W];
   assign ab = loop_reg[AB_LSB+:BLOCK_SUM_W];
+  assign iw = loop_reg[IW_LSB+:BLOCK_SUM_W];
   assign imax = loop_reg[IMAX_LSB+:PREFIX_W];
   assign imin = loop_reg[IMIN_LSB+:PREFIX_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
@@ -379,6 +388,7 @@ module sacq_trk_loop_state (
       loop_reg[IH_LSB+:BLOCK_SUM_W] <= ih_next;
       loop_reg[QH_LSB+:BLOCK_SUM_W] <= qh_next;
       loop_reg[AB_LSB+:BLOCK_SUM_W] <= ab_next;
+      loop_reg[IW_LSB+:BLOCK_SUM_W] <= iw_next;
       loop_reg[IMAX_LSB+:PREFIX_W] <= imax_next;
       loop_reg[IMIN_LSB+:PREFIX_W] <= imin_next;
     end
