@@ -337,9 +337,9 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     }
   }
 
-  // ten-period window sums of the prompt magnitudes without data bits
+  // window sums of the prompt magnitudes without data bits
   if (state.no_bits) {
-    if (m % 10 == 0) {
+    if (m == 0) {
       state.ih = static_cast<int32_t>(magnitude(ip));
       state.qh = static_cast<int32_t>(magnitude(qp));
     } else {
@@ -370,7 +370,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     bool weak = false;
     if (was_track) {
       if (state.no_bits) {
-        weak = m % 10 == 9 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
+        weak = m == 19 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
       } else if (ten_periods) {
         // the largest in-phase sum of a sign change after any one period of the window
         const int64_t window = state.iw;

@@ -1283,56 +1283,92 @@ void test_weak_blocks() {
           "the synchronizing dump at m = 19 closes a weak window, LF %.0f", state.lf);
   }
 
-  // without data bits IH and QH sum |IP| and |QP| over m = 0 to 9 and 10 to 19, never the block's sums
+  // without data bits IH and QH sum |IP| and |QP| over m = 0 to 19, never the block's sums
   {
     Model::LoopState state = channel(false, true);
     bool sums = true;
-    for (int m = 0; m < 13; ++m) {
+    for (int m = 0; m < 20; ++m) {
       const int sign = m % 2 ? -1 : 1;
       loop_step(state, config, m, sign * (100 + m), -sign * (10 + m));
       if (m == 0) sums = sums && state.ih == 100 && state.qh == 10;
       if (m == 4) sums = sums && state.ih == 510 && state.qh == 60 && state.ib == 104;
       if (m == 9) sums = sums && state.ih == 1045 && state.qh == 145;
-      if (m == 10) sums = sums && state.ih == 110 && state.qh == 20;
+      if (m == 10) sums = sums && state.ih == 1155 && state.qh == 165;
+      if (m == 12) sums = sums && state.ih == 1378 && state.qh == 208;
     }
-    check(sums && state.ih == 333 && state.qh == 63, "window sums IH %.0f QH %.0f at m = 12", state.ih, state.qh);
+    check(sums, "window sums run across m = 10, IH %.0f QH %.0f at m = 19", state.ih, state.qh);
+    const int32_t ih = state.ih, qh = state.qh;
+    loop_step(state, config, 0, -50, 7);
+    check(ih == 2190 && qh == 390 && state.ih == 50 && state.qh == 7,
+          "window sums IH %.0f QH %.0f at m = 19, IH %.0f after m = 0", ih, qh, state.ih);
   }
 
-  // (1,000, 700) every period with data bit changes: IH = 10,000 and QH = 7,000 at m = 9 make it weak
+  // (1,000, 700) with data bit changes to m = 9, then (800, 500): IH = 10,000 and QH = 7,000 at m = 9 are
+  // not judged, and IH = 18,000 against QH = 12,000 at m = 19 is exactly 2/3 and is filtered
+  auto signed_prompt = [](int m, int ip, int qp) { return m % 2 ? Prompt{-ip, -qp} : Prompt{ip, qp}; };
+  const int64_t u_head = std::abs(vectoring(1000 << 10, 700 << 10).angle);
+  const int64_t u_tail = std::abs(vectoring(800 << 10, 500 << 10).angle);
+  const int64_t u_tilted = std::abs(vectoring(800 << 10, 501 << 10).angle);
   {
-    const int64_t u = std::abs(vectoring(1000 << 10, 700 << 10).angle);
-    std::vector<Prompt> window;
-    for (int k = 0; k < 10; ++k) window.push_back(k % 2 ? Prompt{-1000, -700} : Prompt{1000, 700});
+    Model::LoopState state = channel(true, true);
     int64_t expected = locked;
-    for (int k = 0; k < 9; ++k) expected = filtered(expected, u, 5);
+    Result result{};
+    for (int m = 0; m < 10; ++m) {
+      const Prompt prompt = signed_prompt(m, 1000, 700);
+      result = loop_step(state, config, m, prompt.ip, prompt.qp);
+      expected = filtered(expected, u_head, 5);
+    }
+    check(state.ih == 10000 && state.qh == 7000 && state.lf == expected && !state.bad && result.phase_lock,
+          "no weak test at m = 9, LF %.0f expected %.0f", state.lf, expected);
+
+    for (int m = 10; m < 20; ++m) {
+      const Prompt prompt = signed_prompt(m, 800, 500);
+      result = loop_step(state, config, m, prompt.ip, prompt.qp);
+      expected = filtered(expected, u_tail, 5);
+    }
+    check(state.ih == 18000 && state.qh == 12000 && state.lf == expected && !state.bad && result.phase_lock &&
+              state.loss_count == 0,
+          "a window at exactly 2/3 gives LF %.0f expected %.0f", state.lf, expected);
+  }
+
+  // the same window with (800, 501) at m = 13 has QH = 12,001 and is weak at m = 19 in track only
+  {
+    std::vector<Prompt> window;
+    for (int m = 0; m < 20; ++m)
+      window.push_back(m < 10 ? signed_prompt(m, 1000, 700) : signed_prompt(m, 800, m == 13 ? 501 : 500));
+    int64_t expected = locked;
+    for (int m = 0; m < 20; ++m) expected = filtered(expected, m < 10 ? u_head : m == 13 ? u_tilted : u_tail, 5);
 
     Model::LoopState state = channel(true, true);
-    std::vector<Prompt> head(window.begin(), window.begin() + 9);
-    block(state, 0, head);
-    check(state.lf == expected && state.ih == 9000 && state.qh == 6300, "no test before m = 9, LF %.0f expected %.0f",
-          state.lf, expected);
-    const Result result = loop_step(state, config, 9, -1000, -700);
-    check(state.lf == 1 << 22 && state.bad && !result.phase_lock, "a weak window without data bits gives LF %.0f",
-          state.lf);
+    const Result result = block(state, 0, window);
+    check(state.ih == 18000 && state.qh == 12001 && state.lf == 1 << 22 && state.bad && !result.phase_lock &&
+              state.loss_count == 1,
+          "a window just below 2/3 gives LF %.0f and loss count %.0f", state.lf, state.loss_count);
 
     Model::LoopState pulling = channel(false, true);
     block(pulling, 0, window);
-    check(pulling.lf == filtered(expected, u, 5), "a weak window in pull-in is filtered, LF %.0f", pulling.lf);
+    check(pulling.ih == 18000 && pulling.qh == 12001 && pulling.lf == expected && !pulling.bad,
+          "a weak window in pull-in is filtered, LF %.0f expected %.0f", pulling.lf, expected);
   }
 
-  // (900, 600): 2 x 9,000 equals 3 x 6,000 at m = 19 and is filtered, one more unit of QH at m = 3 makes it weak
+  // 20 prompts with IP = -131,072: IH = 2,621,440 and QH up to as much need 22 bits, and 2 IH = 5,242,880 is
+  // compared with 3 QH without wrap, so QP = 0 is not weak; QP of 87,381 gives 3 QH = 5,242,860 just below
+  // 2 IH and 87,382 gives 5,242,920
   {
-    const int64_t u = std::abs(vectoring(900 << 10, 600 << 10).angle);
-    Model::LoopState state = channel(true, true);
-    int64_t expected = locked;
-    for (int m = 10; m < 20; ++m) {
-      loop_step(state, config, m, 900, -600);
-      expected = filtered(expected, u, 5);
+    const int quadrature[4] = {0, 87381, 87382, -131072};
+    const int32_t sums[4] = {0, 1747620, 1747640, 2621440};
+    const bool weak[4] = {false, false, true, true};
+    for (int k = 0; k < 4; ++k) {
+      const int64_t u = std::abs(vectoring(int64_t{131072} << 2, -int64_t{quadrature[k]} << 2).angle);
+      int64_t expected = locked;
+      for (int m = 0; m < 20; ++m) expected = filtered(expected, u, 5);
+      if (weak[k]) expected = 1 << 22;
+
+      Model::LoopState state = channel(true, true);
+      block(state, 0, std::vector<Prompt>(20, Prompt{-131072, quadrature[k]}));
+      check(state.ih == 2621440 && state.qh == sums[k] && state.lf == expected && state.bad == weak[k],
+            "a full-scale window with QP = %.0f gives IH %.0f and LF %.0f", quadrature[k], state.ih, state.lf);
     }
-    check(state.ih == 9000 && state.qh == 6000 && state.lf == expected, "a window at exactly 2/3 gives LF %.0f expected %.0f",
-          state.lf, expected);
-    for (int m = 0; m < 10; ++m) loop_step(state, config, m, 900, m == 3 ? 601 : 600);
-    check(state.qh == 6001 && state.lf == 1 << 22, "a window just below 2/3 gives LF %.0f", state.lf);
   }
 }
 
