@@ -287,7 +287,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_filter``
      - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the 20-period window before bit sync (``IW`` and its prefix extremes, and ``AB`` carried across ``m = 10``), the ten-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the 20-period window before bit sync (``IW`` and its prefix extremes, and ``AB`` carried across ``m = 10``), the 20-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``

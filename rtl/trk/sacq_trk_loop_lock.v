@@ -187,10 +187,10 @@ module sacq_trk_loop_lock (
   wire block_close = block_end && block_running;
   reg close_reg;
 
-  // ten-period windows of the prompt magnitudes, for a channel without data bits
+  // 20-period windows of the prompt magnitudes, for a channel without data bits
   wire [BLOCK_SUM_W-1:0] qp_magnitude = qp[ACC_W-1] ? -qp_wide : qp_wide;
-  wire [BLOCK_SUM_W-1:0] ih_window = half_start ? ip_magnitude : ih + ip_magnitude;
-  wire [BLOCK_SUM_W-1:0] qh_window = half_start ? qp_magnitude : qh + qp_magnitude;
+  wire [BLOCK_SUM_W-1:0] ih_window = window_first ? ip_magnitude : ih + ip_magnitude;
+  wire [BLOCK_SUM_W-1:0] qh_window = window_first ? qp_magnitude : qh + qp_magnitude;
 
   // before bit sync AB runs on across the block start at m = 10, so that it sums the window
   wire ab_carry = ten_periods && (ms == HALF_FIRST);
@@ -356,7 +356,7 @@ module sacq_trk_loop_lock (
   wire [WEAK_W-1:0] window_quad_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, qh} * WINDOW_QUAD_FACTOR;
   wire bit_weak = synced && (bit_weak_sum < ab_weak);
   wire block_weak = ten_periods && window_last && (block_weak_sum < block_weak_limit);
-  wire window_weak = no_bits && half_end && (window_in_sum < window_quad_sum);
+  wire window_weak = no_bits && window_last && (window_in_sum < window_quad_sum);
   wire weak_dump = track && (bit_weak || block_weak || window_weak);
 
   assign lf_next  = weak_dump ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
