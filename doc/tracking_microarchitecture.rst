@@ -310,7 +310,7 @@ Requests
 
 The arbiter grants the lowest requesting channel above the one served last, wrapping to channel 0. The grant registers the channel, and the next cycle is the take cycle: ``take`` is high for that channel, the request kind is read and the dump word or the seed is copied. The kind is read in the take cycle and not at the grant, because a stop can replace a waiting dump request in between. A start ends with ``done`` after its state is written, a stop with ``done`` in the cycle after its take, and a dump with ``res_valid`` after its state is written. ``res_data`` holds the last result until the next one. ``busy`` is high from the take cycle to the first idle cycle after the pulse that ends the request, so the clock gate stays open until the pulses have fallen.
 
-The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, that the state RAM is accessed only while awake, that the block vectoring runs exactly on the dumps that close a block, and that ``LF`` is written only there and never negative.
+The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, that the state RAM is accessed only while awake, that the block vectoring runs exactly on the dumps that close a block, that ``LF`` is written only there and never negative, that a synchronized dump leaves ``IW`` as it was and only a synchronized dump writes ``bit_sum``, and that a channel enters track with the shared lock and loss counter at 0.
 
 State RAM
 ~~~~~~~~~

@@ -14,7 +14,16 @@ module sacq_trk_loop_checker (
     input wire         lf_write,
     input wire [ 23:0] lf_next,
     input wire         ram_access,
-    input wire         awake
+    input wire         awake,
+    input wire         synced,
+    input wire         block_write,
+    input wire [ 22:0] iw,
+    input wire [ 22:0] iw_next,
+    input wire         bit_sum_write,
+    input wire         lock_write,
+    input wire         track,
+    input wire         track_next,
+    input wire [ 15:0] mode_count_next
 );
 
   `include "sacq_trk_defs.vh"
@@ -122,6 +131,21 @@ module sacq_trk_loop_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ram_access |-> awake)
   else $error("state RAM access while asleep");
 
+  // IW and bit_sum share their bits, so each is written only in its own mode
+  a_window_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) block_write && synced |-> iw_next == iw)
+  else $error("IW changed on a synchronized dump (%h to %h)", iw, iw_next);
+
+  a_bit_sum_synced :
+  assert property (@(posedge clk) disable iff (!rst_n) bit_sum_write |-> synced)
+  else $error("bit_sum written before bit sync");
+
+  // the shared lock and loss counter starts track at 0
+  a_track_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lock_write && track_next && !track |-> mode_count_next == '0)
+  else $error("track entered with the mode counter at %0d", mode_count_next);
+
   // the configuration stays fixed while the engine works
   a_config_stable :
   assert property (@(posedge clk) disable iff (!rst_n) busy && busy_past |-> config_words == config_past)
@@ -148,5 +172,14 @@ bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
     .lf_write(lf_write),
     .lf_next(lf_next),
     .ram_access(ram_access),
-    .awake(awake)
+    .awake(awake),
+    .synced(synced),
+    .block_write(block_write),
+    .iw(iw),
+    .iw_next(iw_next),
+    .bit_sum_write(bit_sum_write),
+    .lock_write(lock_write),
+    .track(track),
+    .track_next(track_next),
+    .mode_count_next(mode_count_next)
 );
