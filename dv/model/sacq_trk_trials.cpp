@@ -366,8 +366,8 @@ void pull_in(const Options& options) {
 }
 
 // lock kept for the 10 s after lock at the given C/N0 and Doppler rate
-void hold(const Options& options, double cn0, double rate, const char* name) {
-  const int trials = options.count ? options.count : 24;
+void hold(const Options& options, double cn0, double rate, const char* name, int default_trials) {
+  const int trials = options.count ? options.count : default_trials;
   int kept = 0, locked = 0;
   // a lock as late as PULL_IN_TIME after the start still has its 10 s
   runs(options, trials, 13100 * kMs,
@@ -874,9 +874,9 @@ int main(int argc, char** argv) {
   if (options.suite == "pullin")
     pull_in(options);
   else if (options.suite == "track30")
-    hold(options, 30.0, 0.0, "30 dB-Hz");
+    hold(options, 30.0, 0.0, "30 dB-Hz", 24);
   else if (options.suite == "track40")
-    hold(options, 40.0, 50.0, "40 dB-Hz 50 Hz/s");
+    hold(options, 40.0, 50.0, "40 dB-Hz 50 Hz/s", 144);
   else if (options.suite == "code35")
     code_error(options);
   else if (options.suite == "bits")
