@@ -1476,14 +1476,14 @@ void test_fll_pair() {
     check(phi_of(state, config, 3, 1000, 0) == 0, "pull-in gain 0 again once ok is clear");
   }
   {
-    // in track the pair is narrow whatever pull_ms is
+    // in track the pair is narrow whatever pull_ms is, here 1 against FLL_WIDE_TIME 2
     Model::LoopConfig config = wide;
     config.fll_gain = 0x00010000;
     Model::LoopState state;
     Model::loop_seed(state, 0, false);
     state.track = true;
     phi_of(state, config, 0, 1000, 0);
-    check(state.pull_ms == 0 && phi_of(state, config, 1, -1000, -100) == narrow_flip, "narrow pair in track");
+    check(state.pull_ms == 1 && phi_of(state, config, 1, -1000, -100) == narrow_flip, "narrow pair in track");
   }
   {
     // a start without data bits never takes the wide pair
@@ -1492,6 +1492,73 @@ void test_fll_pair() {
     check(phi_of(state, wide, 0, 1000, 0) == 0 && phi_of(state, wide, 1, -1000, -100) == narrow_flip,
           "narrow pair without data bits");
   }
+}
+
+// K1 steps from the pull-in to the track gain over the first 32 dumps in track, and W takes up each step
+void test_gain_steps() {
+  // K1P 1,000 and K2P 5, K1T 1,100 and K2T 3, so d = -100 and the shifts floor; LOCK_TIME 1, no FLL or DLL
+  Model::LoopConfig config{kIfStepReset, 0x000503E8, 0x0003044C, 0, 0, kLockCfgReset, 0xFFFF0001, 0x0000FFFF, 10};
+  // (-40,000, 30,000) negates to (4, -3) with 4 bits of shift
+  const int64_t theta = vectoring(640000, -480000).angle;
+  check(theta == -6711, "theta of the fixed prompt is %.0f", theta);
+
+  auto carrier_of = [&](int64_t w, int64_t k1) {
+    return static_cast<uint32_t>(int64_t{kIfStepReset} + floor_shift(w, 24) + floor_shift(k1 * theta, 16));
+  };
+  auto step = [&](Model::LoopState& state, int dump) {
+    return Model::loop_dump(state, config, DumpEvent{0, 0, 0, dump % 20, 0, 0, -40000, 30000, 0, 0});
+  };
+
+  Model::LoopState state;
+  Model::loop_seed(state, 262400, false);
+  const int64_t w0 = state.w;
+  state.ok = true;
+  state.pull_ms = 20;
+
+  // the switch dump is in pull-in and takes K1P with no step term, whatever pull_ms is
+  Result result = step(state, 0);
+  const int64_t w1 = w0 + 5 * theta;
+  check(result.track && state.w == w1 && result.carrier == carrier_of(w1, 1000), "switch dump carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w1, 1000));
+  check(state.pull_ms == 0, "pull_ms %.0f after the switch, expected 0", state.pull_ms);
+
+  // r = 0: K1 = 1,100 + floor(-3,100 / 32) = 1,003 against K1R = K1P = 1,000
+  result = step(state, 1);
+  const int64_t w2 = w1 + 3 * theta + ((1000 - 1003) * theta) * 256;
+  check(state.w == w2 && result.carrier == carrier_of(w2, 1003), "first dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w2, 1003));
+  check(state.pull_ms == 1, "pull_ms %.0f after the first dump in track", state.pull_ms);
+
+  // r = 1: K1 = 1,100 + floor(-3,000 / 32) = 1,006 against 1,003
+  result = step(state, 2);
+  const int64_t w3 = w2 + 3 * theta + ((1003 - 1006) * theta) * 256;
+  check(state.w == w3 && result.carrier == carrier_of(w3, 1006), "second dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w3, 1006));
+
+  // r = 2 to 30 end at K1 = 1,100 + floor(-100 / 32) = 1,096, and the steps telescope
+  for (int dump = 3; dump < 32; ++dump) step(state, dump);
+  check(state.pull_ms == 31 && state.w == w1 + 93 * theta + ((1000 - 1096) * theta) * 256,
+        "W before the 32nd dump in track, pull_ms %.0f", state.pull_ms);
+
+  // r = 31: K1 = K1T against 1,096, so the last step is -4 and W holds the whole of d
+  result = step(state, 32);
+  const int64_t w32 = w1 + 96 * theta + ((1000 - 1100) * theta) * 256;
+  check(state.w == w32 && result.carrier == carrier_of(w32, 1100), "32nd dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w32, 1100));
+
+  // r = 32: the plain track gains
+  result = step(state, 33);
+  const int64_t w33 = w32 + 3 * theta;
+  check(state.w == w33 && result.carrier == carrier_of(w33, 1100), "33rd dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w33, 1100));
+  check(state.pull_ms == 33, "pull_ms %.0f after 33 dumps in track", state.pull_ms);
+
+  // pull_ms saturates in track
+  state.pull_ms = 65534;
+  step(state, 34);
+  check(state.pull_ms == 65535, "pull_ms %.0f from 65,534 in track", state.pull_ms);
+  result = step(state, 35);
+  check(state.pull_ms == 65535 && result.track, "pull_ms %.0f held at 65,535 in track", state.pull_ms);
 }
 
 // C/N0: the table from the specification's formula in long double with a secant search, and estimates by hand
@@ -1615,6 +1682,7 @@ int main() {
   test_weak_blocks();
   test_lock_filter();
   test_fll_pair();
+  test_gain_steps();
   test_cn0();
   test_speed();
   test_dpi();
