@@ -502,7 +502,7 @@ For a dump with sums ``IE, QE, IP, QP, IL, QL``:
 Loop filters
 ~~~~~~~~~~~~
 
-The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit. A channel in pull-in whose ``ok`` is set before this dump takes ``FLL_GAIN.TRACK`` for ``KF``, because the noise of the 1 ms frequency discriminator at the pull-in gain can throw a carrier that is already in phase out of lock while ``lock_count`` runs up to ``LOCK_TIME``. Over its first 32 dumps in track a channel moves ``K1`` from the pull-in to the track gain in steps, and ``W`` takes up each step of the proportional term. With ``K1P`` and ``K1T`` the low halves of ``PLL_PULL_IN`` and ``PLL_TRACK``, ``d = K1P - K1T`` (17-bit signed) and ``r`` the value of ``pull_ms`` that the dump finds, a dump that finds the channel in track with ``r < 32`` takes ``K1 = K1T + ((d (31 - r)) >> 5)`` in place of ``K1T``, and its ``W'`` below includes the step term ``S = ((K1R - K1) theta) << 8`` with ``K1R = K1T + ((d (32 - r)) >> 5)``, the gain of the dump before (``K1P`` for ``r = 0``). ``S`` is 0 on every other dump. A carrier that follows a Doppler rate holds a steady phase error, and a drop of ``K1`` in one dump would change its carrier step by the difference of the two proportional terms, a frequency step that the narrower track loop answers with a phase transient large enough to slip at 40 dB-Hz and 50 Hz/s. Taking the whole step up in one dump from the phase of the last lock block would add the noise of that estimate to the frequency, which loses channels at 30 dB-Hz, while the 32 steps spread it over 32 values of ``theta``.
+The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit. A channel in pull-in whose ``ok`` is set before this dump takes ``FLL_GAIN.TRACK`` for ``KF``, because the noise of the 1 ms frequency discriminator at the pull-in gain can throw a carrier that is already in phase out of lock while ``lock_count`` runs up to ``LOCK_TIME``. Over its first 256 dumps in track a channel moves ``K1`` from the pull-in to the track gain in steps, and ``W`` takes up each step of the proportional term. With ``K1P`` and ``K1T`` the low halves of ``PLL_PULL_IN`` and ``PLL_TRACK``, ``d = K1P - K1T`` (17-bit signed) and ``r`` the value of ``pull_ms`` that the dump finds, a dump that finds the channel in track with ``r < 256`` takes ``K1 = K1T + ((d (255 - r)) >> 8)`` in place of ``K1T``, and its ``W'`` below includes the step term ``S = ((K1R - K1) theta) << 8`` with ``K1R = K1T + ((d (256 - r)) >> 8)``, the gain of the dump before (``K1P`` for ``r = 0``). ``S`` is 0 on every other dump. A carrier that follows a Doppler rate holds a steady phase error, and a drop of ``K1`` in one dump would change its carrier step by the difference of the two proportional terms, a frequency step that the narrower track loop answers with a phase transient large enough to slip at 40 dB-Hz and 50 Hz/s. Taking the whole step up in one dump from the phase of the last lock block would add the noise of that estimate to the frequency, which loses channels at 30 dB-Hz, while the steps spread it over 256 values of ``theta``. Each step also acts as extra integral gain, which over 32 steps widened the loop enough to lose channels at 30 dB-Hz, while over 256 it adds less than half of the track ``K2``.
 
 - ``W' = W + K2 theta + ((KF phi) << 8) + S``, 56-bit signed.
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
