@@ -287,14 +287,14 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   const int64_t late = vectoring(arms[2], arms[3]).magnitude;
   const int64_t code_error = divide(early - late, early + late);
 
-  // K1 steps from the pull-in to the track gain over the first 32 dumps in track
+  // K1 steps from the pull-in to the track gain over the first 256 dumps in track
   int64_t k1_step = 0;
-  if (was_track && state.pull_ms < 32) {
+  if (was_track && state.pull_ms < 256) {
     const int64_t k1_track = gain_low(config.pll_track);
     const int64_t d = int64_t{gain_low(config.pll_pull_in)} - k1_track;
     const int64_t r = state.pull_ms;
-    const int64_t k1_before = k1_track + ((d * (32 - r)) >> 5);
-    k1 = k1_track + ((d * (31 - r)) >> 5);
+    const int64_t k1_before = k1_track + ((d * (256 - r)) >> 8);
+    k1 = k1_track + ((d * (255 - r)) >> 8);
     k1_step = k1_before - k1;
   }
 

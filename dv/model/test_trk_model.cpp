@@ -1494,7 +1494,7 @@ void test_fll_pair() {
   }
 }
 
-// K1 steps from the pull-in to the track gain over the first 32 dumps in track, and W takes up each step
+// K1 steps from the pull-in to the track gain over the first 256 dumps in track, and W takes up each step
 void test_gain_steps() {
   // K1P 1,000 and K2P 5, K1T 1,100 and K2T 3, so d = -100 and the shifts floor; LOCK_TIME 1, no FLL or DLL
   Model::LoopConfig config{kIfStepReset, 0x000503E8, 0x0003044C, 0, 0, kLockCfgReset, 0xFFFF0001, 0x0000FFFF, 10};
@@ -1522,42 +1522,46 @@ void test_gain_steps() {
         result.carrier, carrier_of(w1, 1000));
   check(state.pull_ms == 0, "pull_ms %.0f after the switch, expected 0", state.pull_ms);
 
-  // r = 0: K1 = 1,100 + floor(-3,100 / 32) = 1,003 against K1R = K1P = 1,000
+  // r = 0 and 1: K1 = 1,100 + floor(-25,500 / 256) = 1,100 + floor(-25,400 / 256) = 1,000, equal to K1R = K1P
   result = step(state, 1);
-  const int64_t w2 = w1 + 3 * theta + ((1000 - 1003) * theta) * 256;
-  check(state.w == w2 && result.carrier == carrier_of(w2, 1003), "first dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w2, 1003));
+  const int64_t w2 = w1 + 3 * theta;
+  check(state.w == w2 && result.carrier == carrier_of(w2, 1000), "first dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w2, 1000));
   check(state.pull_ms == 1, "pull_ms %.0f after the first dump in track", state.pull_ms);
-
-  // r = 1: K1 = 1,100 + floor(-3,000 / 32) = 1,006 against 1,003
   result = step(state, 2);
-  const int64_t w3 = w2 + 3 * theta + ((1003 - 1006) * theta) * 256;
-  check(state.w == w3 && result.carrier == carrier_of(w3, 1006), "second dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w3, 1006));
+  const int64_t w3 = w2 + 3 * theta;
+  check(state.w == w3 && result.carrier == carrier_of(w3, 1000), "second dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w3, 1000));
 
-  // r = 2 to 30 end at K1 = 1,100 + floor(-100 / 32) = 1,096, and the steps telescope
-  for (int dump = 3; dump < 32; ++dump) step(state, dump);
-  check(state.pull_ms == 31 && state.w == w1 + 93 * theta + ((1000 - 1096) * theta) * 256,
-        "W before the 32nd dump in track, pull_ms %.0f", state.pull_ms);
+  // r = 2: K1 = 1,100 + floor(-25,300 / 256) = 1,001 against 1,000, the first step
+  result = step(state, 3);
+  const int64_t w4 = w3 + 3 * theta + ((1000 - 1001) * theta) * 256;
+  check(state.w == w4 && result.carrier == carrier_of(w4, 1001), "third dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w4, 1001));
 
-  // r = 31: K1 = K1T against 1,096, so the last step is -4 and W holds the whole of d
-  result = step(state, 32);
-  const int64_t w32 = w1 + 96 * theta + ((1000 - 1100) * theta) * 256;
-  check(state.w == w32 && result.carrier == carrier_of(w32, 1100), "32nd dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w32, 1100));
+  // r = 3 to 254 end at K1 = 1,100 + floor(-100 / 256) = 1,099, and the steps telescope
+  for (int dump = 4; dump < 256; ++dump) step(state, dump);
+  check(state.pull_ms == 255 && state.w == w1 + 765 * theta + ((1000 - 1099) * theta) * 256,
+        "W before the 256th dump in track, pull_ms %.0f", state.pull_ms);
 
-  // r = 32: the plain track gains
-  result = step(state, 33);
-  const int64_t w33 = w32 + 3 * theta;
-  check(state.w == w33 && result.carrier == carrier_of(w33, 1100), "33rd dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w33, 1100));
-  check(state.pull_ms == 33, "pull_ms %.0f after 33 dumps in track", state.pull_ms);
+  // r = 255: K1 = K1T against 1,099, so W holds the whole of d
+  result = step(state, 256);
+  const int64_t w256 = w1 + 768 * theta + ((1000 - 1100) * theta) * 256;
+  check(state.w == w256 && result.carrier == carrier_of(w256, 1100), "256th dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w256, 1100));
+
+  // r = 256: the plain track gains
+  result = step(state, 257);
+  const int64_t w257 = w256 + 3 * theta;
+  check(state.w == w257 && result.carrier == carrier_of(w257, 1100), "257th dump in track carrier %.0f, expected %.0f",
+        result.carrier, carrier_of(w257, 1100));
+  check(state.pull_ms == 257, "pull_ms %.0f after 257 dumps in track", state.pull_ms);
 
   // pull_ms saturates in track
   state.pull_ms = 65534;
-  step(state, 34);
+  step(state, 258);
   check(state.pull_ms == 65535, "pull_ms %.0f from 65,534 in track", state.pull_ms);
-  result = step(state, 35);
+  result = step(state, 259);
   check(state.pull_ms == 65535 && result.track, "pull_ms %.0f held at 65,535 in track", state.pull_ms);
 }
 
