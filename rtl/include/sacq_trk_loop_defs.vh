@@ -36,9 +36,9 @@ localparam integer SHIFT_W = 5;
 localparam integer COUNTER_W = 16;
 
 // K1 steps over the first RAMP_DUMPS dumps in track
-localparam integer RAMP_W = 5;
-localparam [COUNTER_W-1:0] RAMP_DUMPS = 16'd32;
-localparam [RAMP_W-1:0] RAMP_LAST = 5'd31;
+localparam integer RAMP_W = 8;
+localparam [COUNTER_W-1:0] RAMP_DUMPS = 16'd256;
+localparam [RAMP_W-1:0] RAMP_LAST = 8'd255;
 localparam integer SPAN_W = GAIN_W + 1;
 localparam integer SPAN_PRODUCT_W = SPAN_W + RAMP_W;
 localparam integer RAMP_STEP_SHIFT = 8;

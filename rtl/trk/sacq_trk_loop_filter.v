@@ -67,7 +67,7 @@ module sacq_trk_loop_filter (
   wire signed [SPAN_PRODUCT_W-1:0] span_wide = {{RAMP_W{span[SPAN_W-1]}}, span};
   wire signed [SPAN_PRODUCT_W-1:0] ramp_left_wide = {{SPAN_W{1'b0}}, ramp_left};
 
-  // d (31 - r) and d (32 - r) both fit 22 bits, and the top 17 bits are the floor shift
+  // d (255 - r) and d (256 - r) both fit 25 bits, and the top 17 bits are the floor shift
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SPAN_PRODUCT_W-1:0] span_left = span_wide * ramp_left_wide;
   wire signed [SPAN_PRODUCT_W-1:0] span_before = span_left + span_wide;
