@@ -345,3 +345,52 @@ The weak tests that report the loss of a channel in track before bit sync and wi
      - medium
      - ``IH`` and ``QH`` are 23-bit signed, and ``IMAX`` and ``IMIN`` are held as 21-bit magnitudes.
      - ``trk_loop_unit``
+
+Weak windows and the gain steps
+-------------------------------
+
+Two later changes were reviewed in the same way before their RTL was written: the weak tests before bit sync and without data bits moved from 10-period blocks to the 20-period window from ``m = 0`` to ``m = 19``, and ``K1`` moves from the pull-in to the track gain in steps after the switch to track. The reviewers worked the cases by hand, over every gain pair for the steps, and with floating-point models of the prompts, and one of them ran a scratch copy of the reference model with the window rule on development seeds. The window replaced the tests of LT-01 and LT-03, and ``IMAX`` and ``IMIN`` are now 22-bit magnitudes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WS-01
+     - A channel with data bits in track before bit sync, signal removed at 35 or 45 dB-Hz. With the window tested once every 20 ms, 7 and 15 of about 4,000 removals each in 2,000 runs of ``lossmix`` on development seeds were still reported after 200 ms (the 10-period rule gave 22 and 17). After one weak window a window of noise that the PLL follows can just pass the test, and its blocks bring the filter back below ``LOSS_THRESHOLD``.
+     - high
+     - None in this release. A window of 20 periods tested at every block close (``m = 9`` as well as ``m = 19``) gave no late report in 1,000 scratch runs, but needs the sums and prefix extremes of the previous half window, about 88 bits that the full loop state does not have. The miss is listed among the known issues with its figures.
+     - ``make tracking`` (``lossmix``, loss before bit sync), ``trk_lossmix_short``, ``trk_loss_short``
+   * - WS-02
+     - A 30 dB-Hz channel that the rule without weak tests before bit sync keeps for 10 s is lost 260 ms after track under the window rule (one of 144 scratch ``holdmix`` runs, against 128 and 127 kept).
+     - medium
+     - None. Any test that a 30 dB-Hz signal can meet can lose such a channel. The window meets noise in 89% of the tests and a 30 dB-Hz signal with 20 degrees of slow phase jitter in 0.5%, against 57% and 1.3% for the 10-period block, and the hold at 30 dB-Hz stays a listed miss.
+     - ``make tracking`` (hold at 30 dB-Hz, ``holdmix``), ``trk_track30_short``
+   * - WS-03
+     - A channel without data bits, signal removed at 35 or 45 dB-Hz. The specification said that noise passes a 10-period window too often for the loss to be seen in time, but the 10-period test runs twice as often and so reports a loss sooner (the reviewer's model: slowest 160 ms against 227 ms, and 5 to 7 of 20,000 removals after 200 ms with 20 periods).
+     - low
+     - The reason given is now the signal that the window keeps (a locked signal at 33 dB-Hz meets the test in 3.3% of 10-period windows and 0.5% of 20-period ones), and the specification says that such a loss is reported later.
+     - ``make tracking`` (``lossmix``, loss without data bits), ``trk_lossmix_short``
+   * - WS-04
+     - The order of the window sums ``IW``, ``IMAX`` and ``IMIN`` and the weak test within one dump was given only for the windows of a channel without data bits.
+     - low
+     - The window sums are named part of the block step, which acts before the test.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - WS-05
+     - ``2 IH < 3 QH`` over 20 full-scale prompts: ``3 QH`` needs 24 bits, and the text did not say that the comparison is without wrap.
+     - low
+     - The comparison is without wrap, as the other weak tests are.
+     - ``model_trk_unit`` (full-scale windows), ``trk_loop_unit``
+   * - WS-06
+     - The step term of ``K1`` was not placed in the 56-bit wrap of ``W'``, which matters only for a ``W`` near 2^55 after a software start.
+     - low
+     - The step term ``S`` is a named term of the one 56-bit sum.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - WS-07
+     - Each step of ``K1`` that ``W`` takes up acts as extra integral gain. Over 32 steps at the reset gains it is about 3.7 times the track ``K2`` (``omega_n`` about 59 rad/s for 32 ms), and the reference model then lost 2 of the 12 channels of ``trk_track30_short`` shortly after the switch.
+     - medium
+     - ``K1`` steps over 256 dumps, where the extra gain is under half of the track ``K2``.
+     - ``make tracking`` (hold at 30 and 40 dB-Hz), ``trk_track30_short``, ``trk_track40_short``

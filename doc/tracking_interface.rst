@@ -531,7 +531,7 @@ The lock detector works on the prompt summed coherently over a block of periods,
      - ``m = BIT_POSITION``
      - ``m = (BIT_POSITION + 19) mod 20``
 
-A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and its weak test spans the window of 20 periods from ``m = 0`` to ``m = 19`` rather than a block. For such a channel the dump with ``m = 10`` adds ``|IP|`` to ``AB`` rather than setting it, so that ``AB`` sums the window, and every dump keeps the window's in-phase sum ``IW`` and the extremes of its prefix sums: the dump with ``m = 0`` sets ``IW = IP``, ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and every other dump adds ``IP`` to ``IW`` and sets ``IMAX = max(IMAX, IW)`` and ``IMIN = min(IMIN, IW)`` with the new ``IW`` (``IH``, ``QH`` and ``IW`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 22-bit magnitudes, which 20 prompts at full scale cannot exceed). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
+A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and its weak test spans the window of 20 periods from ``m = 0`` to ``m = 19`` rather than a block. For such a channel the dump with ``m = 10`` adds ``|IP|`` to ``AB`` rather than setting it, so that ``AB`` sums the window, and every dump keeps, in its block step, the window's in-phase sum ``IW`` and the extremes of its prefix sums: the dump with ``m = 0`` sets ``IW = IP``, ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and every other dump adds ``IP`` to ``IW`` and sets ``IMAX = max(IMAX, IW)`` and ``IMIN = min(IMIN, IW)`` with the new ``IW`` (``IH``, ``QH`` and ``IW`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 22-bit magnitudes, which 20 prompts at full scale cannot exceed). A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
 
 A 10-period block may hold a data bit edge at an unknown period. When it closes, its sums are compared with the sums that a bit change after the fifth period would give, ``DI = 2 IH - IB`` and ``DQ = 2 QH - QB``, and when ``DI^2 + DQ^2 > IB^2 + QB^2`` the block takes ``(IB, QB) = (DI, DQ)`` (48-bit unsigned squares, 24-bit signed ``DI`` and ``DQ``). A bit edge then costs at most half of the block's amplitude, and on noise alone the choice by magnitude leaves the phase error as evenly spread as before. Blocks of 1 and 20 periods are taken as they are.
 
@@ -541,7 +541,7 @@ When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``
 - the dump finds a channel with data bits not synchronized, has ``m = 19`` and ``3 M < 2 AB``, with ``M = max(2 IMAX - IW, IW - 2 IMIN)`` (``M`` is never negative, and ``3 M`` and ``2 AB`` are compared without wrap),
 - the channel has no data bits, the dump has ``m = 19`` and ``2 IH < 3 QH`` after this dump's window step (compared without wrap).
 
-A channel without data bits uses ``IH`` and ``QH`` for sums over the same window of 20 periods from ``m = 0`` to ``m = 19``, and never copies block sums into them: the dump with ``m = 0`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. Before synchronization the longer window also lets noise meet the test more often, while without data bits it delays the first weak window after a removal, so such a channel's loss is reported later. A weak dump sets ``bad``, which then holds until several blocks in phase have followed, so noise that makes most blocks weak keeps ``loss_count`` rising. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
+A channel without data bits uses ``IH`` and ``QH`` for sums over the same window of 20 periods from ``m = 0`` to ``m = 19``, and never copies block sums into them: the dump with ``m = 0`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. Before synchronization the longer window also lets noise meet the test more often, while without data bits it delays the first weak window after a removal, so such a channel's loss is reported later. A weak dump sets ``bad``, which holds until the filter has come back below ``LOSS_THRESHOLD``, so noise that makes most windows weak keeps ``loss_count`` rising. Noise that the PLL follows holds ``u`` below an eighth of a turn, so a run of windows that pass the test can still clear ``bad`` after a removal. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``pull_ms``, ``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``pull_ms`` increases by one on every dump (saturating at 65,535), so despite its name it then counts the dumps since the switch, and ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
