@@ -349,7 +349,7 @@ The weak tests that report the loss of a channel in track before bit sync and wi
 Weak windows and the gain steps
 -------------------------------
 
-Two later changes were reviewed in the same way before their RTL was written: the weak tests before bit sync and without data bits moved from 10-period blocks to the 20-period window from ``m = 0`` to ``m = 19``, and ``K1`` moves from the pull-in to the track gain in steps after the switch to track. The reviewers worked the cases by hand, over every gain pair for the steps, and with floating-point models of the prompts, and one of them ran a scratch copy of the reference model with the window rule on development seeds. The window replaced the tests of LT-01 and LT-03, and ``IMAX`` and ``IMIN`` are now 22-bit magnitudes.
+Two later changes were reviewed in the same way before their RTL was written: the weak tests before bit sync and without data bits moved from 10-period blocks to the 20-period window from ``m = 0`` to ``m = 19``, and ``K1`` moving from the pull-in to the track gain in steps after the switch to track, which was measured and then withdrawn (WS-07). The reviewers worked the cases by hand, over every gain pair for the steps, and with floating-point models of the prompts, and one of them ran a scratch copy of the reference model with the window rule on development seeds. The window replaced the tests of LT-01 and LT-03, and ``IMAX`` and ``IMIN`` are now 22-bit magnitudes.
 
 .. list-table::
    :header-rows: 1
@@ -387,10 +387,10 @@ Two later changes were reviewed in the same way before their RTL was written: th
    * - WS-06
      - The step term of ``K1`` was not placed in the 56-bit wrap of ``W'``, which matters only for a ``W`` near 2^55 after a software start.
      - low
-     - The step term ``S`` is a named term of the one 56-bit sum.
-     - ``model_trk_unit``, ``trk_loop_unit``
+     - The step term was named as a term of the one 56-bit sum. The steps were later withdrawn (WS-07).
+     - none, withdrawn
    * - WS-07
      - Each step of ``K1`` that ``W`` takes up acts as extra integral gain. Over 32 steps at the reset gains it is about 3.7 times the track ``K2`` (``omega_n`` about 59 rad/s for 32 ms), and the reference model then lost 2 of the 12 channels of ``trk_track30_short`` shortly after the switch.
      - medium
-     - ``K1`` steps over 256 dumps, where the extra gain is under half of the track ``K2``.
-     - ``make tracking`` (hold at 30 and 40 dB-Hz), ``trk_track30_short``, ``trk_track40_short``
+     - Over 256 dumps the extra gain is under half of the track ``K2``, and on development seeds the 50 Hz/s ramp at 40 dB-Hz kept 144 of 144 and the 30 dB-Hz hold 128 of 144. But during the steps the wider loop follows the noise after a removal, and a loss before bit sync in ``trk_loss_short`` came 280 ms after the removal, a test that had passed. The steps were withdrawn, and the ramp miss is listed among the known issues.
+     - ``make tracking`` (hold at 40 dB-Hz, loss before bit sync), ``trk_loss_short``

@@ -502,9 +502,9 @@ For a dump with sums ``IE, QE, IP, QP, IL, QL``:
 Loop filters
 ~~~~~~~~~~~~
 
-The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit. A channel in pull-in whose ``ok`` is set before this dump takes ``FLL_GAIN.TRACK`` for ``KF``, because the noise of the 1 ms frequency discriminator at the pull-in gain can throw a carrier that is already in phase out of lock while ``lock_count`` runs up to ``LOCK_TIME``. Over its first 256 dumps in track a channel moves ``K1`` from the pull-in to the track gain in steps, and ``W`` takes up each step of the proportional term. With ``K1P`` and ``K1T`` the low halves of ``PLL_PULL_IN`` and ``PLL_TRACK``, ``d = K1P - K1T`` (17-bit signed) and ``r`` the value of ``pull_ms`` that the dump finds, a dump that finds the channel in track with ``r < 256`` takes ``K1 = K1T + ((d (255 - r)) >> 8)`` in place of ``K1T``, and its ``W'`` below includes the step term ``S = ((K1R - K1) theta) << 8`` with ``K1R = K1T + ((d (256 - r)) >> 8)``, the gain of the dump before (``K1P`` for ``r = 0``). ``S`` is 0 on every other dump. A carrier that follows a Doppler rate holds a steady phase error, and a drop of ``K1`` in one dump would change its carrier step by the difference of the two proportional terms, a frequency step that the narrower track loop answers with a phase transient large enough to slip at 40 dB-Hz and 50 Hz/s. Taking the whole step up in one dump from the phase of the last lock block would add the noise of that estimate to the frequency, which loses channels at 30 dB-Hz, while the steps spread it over 256 values of ``theta``. Each step also acts as extra integral gain, which over 32 steps widened the loop enough to lose channels at 30 dB-Hz, while over 256 it adds less than half of the track ``K2``.
+The gains are those of the mode that the channel had before this dump (``PLL_PULL_IN``, ``FLL_GAIN.PULL_IN`` and ``DLL_GAIN.PULL_IN`` in pull-in, the track ones in track), all unsigned 16-bit. A channel in pull-in whose ``ok`` is set before this dump takes ``FLL_GAIN.TRACK`` for ``KF``, because the noise of the 1 ms frequency discriminator at the pull-in gain can throw a carrier that is already in phase out of lock while ``lock_count`` runs up to ``LOCK_TIME``.
 
-- ``W' = W + K2 theta + ((KF phi) << 8) + S``, 56-bit signed.
+- ``W' = W + K2 theta + ((KF phi) << 8)``, 56-bit signed.
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
 - ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
 
@@ -543,7 +543,7 @@ When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``
 
 A channel without data bits uses ``IH`` and ``QH`` for sums over the same window of 20 periods from ``m = 0`` to ``m = 19``, and never copies block sums into them: the dump with ``m = 0`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. Before synchronization the longer window also lets noise meet the test more often, while without data bits it delays the first weak window after a removal, so such a channel's loss is reported later. A weak dump sets ``bad``, which holds until the filter has come back below ``LOSS_THRESHOLD``, so noise that makes most windows weak keeps ``loss_count`` rising. Noise that the PLL follows holds ``u`` below an eighth of a turn, so a run of windows that pass the test can still clear ``bad`` after a removal. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
-In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``pull_ms``, ``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``pull_ms`` increases by one on every dump (saturating at 65,535), so despite its name it then counts the dumps since the switch, and ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
+In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~

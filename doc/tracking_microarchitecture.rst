@@ -285,7 +285,7 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_disc``
      - Phase and code discriminators: scaling and CORDIC operands, ``theta``, ``EM``, ``LM`` and ``D``
    * - ``sacq_trk_loop_filter``
-     - Carrier and code filters: the stepped ``K1`` of the first 256 dumps in track, ``W'``, carrier step and code step
+     - Carrier and code filters: ``W'``, carrier step and code step
    * - ``sacq_trk_loop_lock``
      - Lock and loss: block sums, the 20-period window before bit sync (``IW`` and its prefix extremes, and ``AB`` carried across ``m = 10``), the 20-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
@@ -310,7 +310,7 @@ Requests
 
 The arbiter grants the lowest requesting channel above the one served last, wrapping to channel 0. The grant registers the channel, and the next cycle is the take cycle: ``take`` is high for that channel, the request kind is read and the dump word or the seed is copied. The kind is read in the take cycle and not at the grant, because a stop can replace a waiting dump request in between. A start ends with ``done`` after its state is written, a stop with ``done`` in the cycle after its take, and a dump with ``res_valid`` after its state is written. ``res_data`` holds the last result until the next one. ``busy`` is high from the take cycle to the first idle cycle after the pulse that ends the request, so the clock gate stays open until the pulses have fallen.
 
-The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, that the state RAM is accessed only while awake, that the block vectoring runs exactly on the dumps that close a block, that ``LF`` is written only there and never negative, that a synchronized dump leaves ``IW`` as it was and only a synchronized dump writes ``bit_sum``, that a channel enters track with the shared lock and loss counter and ``pull_ms`` at 0, and that ``pull_ms`` counts every dump in track.
+The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, that the state RAM is accessed only while awake, that the block vectoring runs exactly on the dumps that close a block, that ``LF`` is written only there and never negative, that a synchronized dump leaves ``IW`` as it was and only a synchronized dump writes ``bit_sum``, and that a channel enters track with the shared lock and loss counter at 0.
 
 State RAM
 ~~~~~~~~~
@@ -390,7 +390,7 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - ``D``
    * - Products
      - 19
-     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IW``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in and the step of ``K1`` in the first 256 dumps in track), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
+     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IW``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
      - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``
@@ -403,8 +403,6 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
    * - Write, result
      - 11
      - Ten word writes, then ``res_valid``
-
-The stepped ``K1`` of the first 256 dumps in track does not use the shared multiplier. A 17 by 8 bit multiplier of the filter forms ``d (255 - r)`` from the configuration and ``pull_ms``, and ``d (256 - r)`` is that product plus ``d``, so both gains come from one product. The step ``K1R - K1`` joins ``K2`` in the first product of ``W'``, as ``theta (K2 + 256 (K1R - K1))``, and the Products state keeps its length.
 
 Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 121 cycles from its grant to its ``res_valid`` cycle, 137 when it closes a block, 132 when it makes an estimate and 148 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 146 cycles after ``take``. A start occupies 13 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 148 + 4 = 1,780 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,779 cycles, and its closing bursts, in which every channel has no data bits so that every dump closes a block, take 1,647 cycles each (``make test TESTS=trk_loop_unit``).
 

@@ -251,8 +251,7 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
 
   // gains of the mode before the dump
   const uint32_t pll = was_track ? config.pll_track : config.pll_pull_in;
-  int64_t k1 = gain_low(pll);
-  const int64_t k2 = gain_high(pll);
+  const int64_t k1 = gain_low(pll), k2 = gain_high(pll);
   // a carrier already in phase in pull-in takes the track FLL gain
   const int64_t kf = was_track || state.ok ? gain_high(config.fll_gain) : gain_low(config.fll_gain);
   const int64_t kd = was_track ? gain_high(config.dll_gain) : gain_low(config.dll_gain);
@@ -287,19 +286,8 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   const int64_t late = vectoring(arms[2], arms[3]).magnitude;
   const int64_t code_error = divide(early - late, early + late);
 
-  // K1 steps from the pull-in to the track gain over the first 256 dumps in track
-  int64_t k1_step = 0;
-  if (was_track && state.pull_ms < 256) {
-    const int64_t k1_track = gain_low(config.pll_track);
-    const int64_t d = int64_t{gain_low(config.pll_pull_in)} - k1_track;
-    const int64_t r = state.pull_ms;
-    const int64_t k1_before = k1_track + ((d * (256 - r)) >> 8);
-    k1 = k1_track + ((d * (255 - r)) >> 8);
-    k1_step = k1_before - k1;
-  }
-
   // filters
-  state.w = wrap(state.w + k2 * theta + ((kf * phi) * 256) + ((k1_step * theta) * 256), 56);
+  state.w = wrap(state.w + k2 * theta + ((kf * phi) * 256), 56);
   const uint32_t frequency = static_cast<uint32_t>(state.w >> 24);
   Result result{};
   result.carrier = config.if_step + frequency + static_cast<uint32_t>((k1 * theta) >> 16);
@@ -403,14 +391,12 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     state.lock_count = ok ? std::min<uint32_t>(state.lock_count + 1, 65535) : 0;
     if (state.lock_count >= at_least_one(gain_low(config.lock_time))) {
       state.track = true;
-      state.pull_ms = 0;
       state.lock_count = 0;
       state.loss_count = 0;
     } else if (state.pull_ms >= at_least_one(gain_low(config.pull_in_cfg))) {
       result.loss = true;
     }
   } else {
-    state.pull_ms = std::min<uint32_t>(state.pull_ms + 1, 65535);
     if (bad)
       state.loss_count = std::min<uint32_t>(state.loss_count + 1, 65535);
     else if (state.loss_count > 0)

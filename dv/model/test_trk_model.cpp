@@ -1476,14 +1476,14 @@ void test_fll_pair() {
     check(phi_of(state, config, 3, 1000, 0) == 0, "pull-in gain 0 again once ok is clear");
   }
   {
-    // in track the pair is narrow whatever pull_ms is, here 1 against FLL_WIDE_TIME 2
+    // in track the pair is narrow whatever pull_ms is
     Model::LoopConfig config = wide;
     config.fll_gain = 0x00010000;
     Model::LoopState state;
     Model::loop_seed(state, 0, false);
     state.track = true;
     phi_of(state, config, 0, 1000, 0);
-    check(state.pull_ms == 1 && phi_of(state, config, 1, -1000, -100) == narrow_flip, "narrow pair in track");
+    check(state.pull_ms == 0 && phi_of(state, config, 1, -1000, -100) == narrow_flip, "narrow pair in track");
   }
   {
     // a start without data bits never takes the wide pair
@@ -1492,77 +1492,6 @@ void test_fll_pair() {
     check(phi_of(state, wide, 0, 1000, 0) == 0 && phi_of(state, wide, 1, -1000, -100) == narrow_flip,
           "narrow pair without data bits");
   }
-}
-
-// K1 steps from the pull-in to the track gain over the first 256 dumps in track, and W takes up each step
-void test_gain_steps() {
-  // K1P 1,000 and K2P 5, K1T 1,100 and K2T 3, so d = -100 and the shifts floor; LOCK_TIME 1, no FLL or DLL
-  Model::LoopConfig config{kIfStepReset, 0x000503E8, 0x0003044C, 0, 0, kLockCfgReset, 0xFFFF0001, 0x0000FFFF, 10};
-  // (-40,000, 30,000) negates to (4, -3) with 4 bits of shift
-  const int64_t theta = vectoring(640000, -480000).angle;
-  check(theta == -6711, "theta of the fixed prompt is %.0f", theta);
-
-  auto carrier_of = [&](int64_t w, int64_t k1) {
-    return static_cast<uint32_t>(int64_t{kIfStepReset} + floor_shift(w, 24) + floor_shift(k1 * theta, 16));
-  };
-  auto step = [&](Model::LoopState& state, int dump) {
-    return Model::loop_dump(state, config, DumpEvent{0, 0, 0, dump % 20, 0, 0, -40000, 30000, 0, 0});
-  };
-
-  Model::LoopState state;
-  Model::loop_seed(state, 262400, false);
-  const int64_t w0 = state.w;
-  state.ok = true;
-  state.pull_ms = 20;
-
-  // the switch dump is in pull-in and takes K1P with no step term, whatever pull_ms is
-  Result result = step(state, 0);
-  const int64_t w1 = w0 + 5 * theta;
-  check(result.track && state.w == w1 && result.carrier == carrier_of(w1, 1000), "switch dump carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w1, 1000));
-  check(state.pull_ms == 0, "pull_ms %.0f after the switch, expected 0", state.pull_ms);
-
-  // r = 0 and 1: K1 = 1,100 + floor(-25,500 / 256) = 1,100 + floor(-25,400 / 256) = 1,000, equal to K1R = K1P
-  result = step(state, 1);
-  const int64_t w2 = w1 + 3 * theta;
-  check(state.w == w2 && result.carrier == carrier_of(w2, 1000), "first dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w2, 1000));
-  check(state.pull_ms == 1, "pull_ms %.0f after the first dump in track", state.pull_ms);
-  result = step(state, 2);
-  const int64_t w3 = w2 + 3 * theta;
-  check(state.w == w3 && result.carrier == carrier_of(w3, 1000), "second dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w3, 1000));
-
-  // r = 2: K1 = 1,100 + floor(-25,300 / 256) = 1,001 against 1,000, the first step
-  result = step(state, 3);
-  const int64_t w4 = w3 + 3 * theta + ((1000 - 1001) * theta) * 256;
-  check(state.w == w4 && result.carrier == carrier_of(w4, 1001), "third dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w4, 1001));
-
-  // r = 3 to 254 end at K1 = 1,100 + floor(-100 / 256) = 1,099, and the steps telescope
-  for (int dump = 4; dump < 256; ++dump) step(state, dump);
-  check(state.pull_ms == 255 && state.w == w1 + 765 * theta + ((1000 - 1099) * theta) * 256,
-        "W before the 256th dump in track, pull_ms %.0f", state.pull_ms);
-
-  // r = 255: K1 = K1T against 1,099, so W holds the whole of d
-  result = step(state, 256);
-  const int64_t w256 = w1 + 768 * theta + ((1000 - 1100) * theta) * 256;
-  check(state.w == w256 && result.carrier == carrier_of(w256, 1100), "256th dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w256, 1100));
-
-  // r = 256: the plain track gains
-  result = step(state, 257);
-  const int64_t w257 = w256 + 3 * theta;
-  check(state.w == w257 && result.carrier == carrier_of(w257, 1100), "257th dump in track carrier %.0f, expected %.0f",
-        result.carrier, carrier_of(w257, 1100));
-  check(state.pull_ms == 257, "pull_ms %.0f after 257 dumps in track", state.pull_ms);
-
-  // pull_ms saturates in track
-  state.pull_ms = 65534;
-  step(state, 258);
-  check(state.pull_ms == 65535, "pull_ms %.0f from 65,534 in track", state.pull_ms);
-  result = step(state, 259);
-  check(state.pull_ms == 65535 && result.track, "pull_ms %.0f held at 65,535 in track", state.pull_ms);
 }
 
 // C/N0: the table from the specification's formula in long double with a secant search, and estimates by hand
@@ -1686,7 +1615,6 @@ int main() {
   test_weak_blocks();
   test_lock_filter();
   test_fll_pair();
-  test_gain_steps();
   test_cn0();
   test_speed();
   test_dpi();

@@ -34,14 +34,6 @@ localparam integer SHIFT_W = 5;
 
 // loop state fields
 localparam integer COUNTER_W = 16;
-
-// K1 steps over the first RAMP_DUMPS dumps in track
-localparam integer RAMP_W = 8;
-localparam [COUNTER_W-1:0] RAMP_DUMPS = 16'd256;
-localparam [RAMP_W-1:0] RAMP_LAST = 8'd255;
-localparam integer SPAN_W = GAIN_W + 1;
-localparam integer SPAN_PRODUCT_W = SPAN_W + RAMP_W;
-localparam integer RAMP_STEP_SHIFT = 8;
 localparam integer COUNT_CN0_W = CN0_LOG_MAX + 1;
 localparam integer PREFIX_W = 22;
 

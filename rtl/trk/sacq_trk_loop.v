@@ -375,7 +375,6 @@ module sacq_trk_loop (
       .fll_gain   (fll_gain),
       .dll_gain   (dll_gain),
       .track      (track),
-      .pull       (pull),
       .ok         (ok),
       .theta      (theta),
       .phi        (phi),

@@ -23,8 +23,6 @@ module sacq_trk_loop_checker (
     input wire         lock_write,
     input wire         track,
     input wire         track_next,
-    input wire [ 15:0] pull,
-    input wire [ 15:0] pull_next,
     input wire [ 15:0] mode_count_next
 );
 
@@ -142,16 +140,11 @@ module sacq_trk_loop_checker (
   assert property (@(posedge clk) disable iff (!rst_n) bit_sum_write |-> synced)
   else $error("bit_sum written before bit sync");
 
-  // the shared lock and loss counter and pull_ms start track at 0
+  // the shared lock and loss counter starts track at 0
   a_track_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lock_write && track_next && !track |-> mode_count_next == '0 && pull_next == '0)
-  else $error("track entered with the mode counter at %0d and pull_ms at %0d", mode_count_next, pull_next);
-
-  a_track_pull :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lock_write && track |-> pull_next == ((pull == '1) ? pull : pull + 16'd1))
-  else $error("pull_ms in track went from %0d to %0d", pull, pull_next);
+    lock_write && track_next && !track |-> mode_count_next == '0)
+  else $error("track entered with the mode counter at %0d", mode_count_next);
 
   // the configuration stays fixed while the engine works
   a_config_stable :
@@ -188,7 +181,5 @@ bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
     .lock_write(lock_write),
     .track(track),
     .track_next(track_next),
-    .pull(pull),
-    .pull_next(pull_next),
     .mode_count_next(mode_count_next)
 );

@@ -8,7 +8,6 @@ module sacq_trk_loop_filter (
     fll_gain,
     dll_gain,
     track,
-    pull,
     ok,
     theta,
     phi,
@@ -41,7 +40,6 @@ module sacq_trk_loop_filter (
   input wire [2*GAIN_W-1:0] fll_gain;
   input wire [2*GAIN_W-1:0] dll_gain;
   input wire track;
-  input wire [COUNTER_W-1:0] pull;
   input wire ok;
   input wire [ANGLE_W-1:0] theta;
   input wire [ANGLE_W-1:0] phi;
@@ -58,27 +56,8 @@ module sacq_trk_loop_filter (
   output wire [STEP_W-1:0] carrier;
   output wire [STEP_W-1:0] code;
 
-  // K1 stepped from the pull-in to the track gain over the first dumps in track
-  wire [GAIN_W-1:0] k1_pull_in = pll_pull_in[GAIN_W-1:0];
-  wire [GAIN_W-1:0] k1_track = pll_track[GAIN_W-1:0];
-  wire ramp = track && (pull < RAMP_DUMPS);
-  wire [RAMP_W-1:0] ramp_left = RAMP_LAST - pull[RAMP_W-1:0];
-  wire [SPAN_W-1:0] span = {1'b0, k1_pull_in} - {1'b0, k1_track};
-  wire signed [SPAN_PRODUCT_W-1:0] span_wide = {{RAMP_W{span[SPAN_W-1]}}, span};
-  wire signed [SPAN_PRODUCT_W-1:0] ramp_left_wide = {{SPAN_W{1'b0}}, ramp_left};
-
-  // d (255 - r) and d (256 - r) both fit 25 bits, and the top 17 bits are the floor shift
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SPAN_PRODUCT_W-1:0] span_left = span_wide * ramp_left_wide;
-  wire signed [SPAN_PRODUCT_W-1:0] span_before = span_left + span_wide;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SPAN_W-1:0] offset = span_left[SPAN_PRODUCT_W-1:RAMP_W];
-  wire [SPAN_W-1:0] offset_before = span_before[SPAN_PRODUCT_W-1:RAMP_W];
-  wire [GAIN_W-1:0] k1_ramp = k1_track + offset[GAIN_W-1:0];
-  wire [SPAN_W-1:0] k1_step = ramp ? offset_before - offset : {SPAN_W{1'b0}};
-
   // gains of the mode before the dump
-  wire [GAIN_W-1:0] k1 = ramp ? k1_ramp : track ? k1_track : k1_pull_in;
+  wire [GAIN_W-1:0] k1 = track ? pll_track[GAIN_W-1:0] : pll_pull_in[GAIN_W-1:0];
   wire [GAIN_W-1:0] k2 = track ? pll_track[2*GAIN_W-1:GAIN_W] : pll_pull_in[2*GAIN_W-1:GAIN_W];
   // a carrier already in phase in pull-in takes the track FLL gain
   wire [GAIN_W-1:0] kf = (track || ok) ? fll_gain[2*GAIN_W-1:GAIN_W] : fll_gain[GAIN_W-1:0];
@@ -100,12 +79,6 @@ module sacq_trk_loop_filter (
     end
   endfunction
 
-  // The step of K1 joins K2 in one product, theta (K2 + 256 (K1R - K1)), so
-  // the sum for W' keeps its two products.
-  wire [A_W-1:0] k1_step_wide = {{(A_W - SPAN_W) {k1_step[SPAN_W-1]}}, k1_step};
-  wire [A_W-1:0] k2_with_step = {{(A_W - GAIN_W) {1'b0}}, k2} + (k1_step_wide << RAMP_STEP_SHIFT);
-  wire [B_W-1:0] theta_b = {{(B_W - ANGLE_W) {theta[ANGLE_W-1]}}, theta};
-
   // products of the carrier and code filters
   always @(*) begin
     alu_issue = 1'b0;
@@ -117,8 +90,8 @@ module sacq_trk_loop_filter (
       case (step)
         5'd0: begin
           alu_issue = 1'b1;
-          alu_a = k2_with_step;
-          alu_b = theta_b;
+          alu_a = signed_a(theta);
+          alu_b = gain_b(k2);
         end
         5'd1: begin
           alu_issue = 1'b1;

@@ -41,8 +41,7 @@ module sacq_trk_loop_update (
   // track, with a loss count that decays
   wire [COUNTER_W-1:0] loss_run = bad ? count_up : count_down;
 
-  // in track pull_ms counts the dumps since the switch
-  assign pull_next = locked ? {COUNTER_W{1'b0}} : pull_step;
+  assign pull_next = track ? pull : pull_step;
   assign mode_count_next = track ? loss_run : locked ? {COUNTER_W{1'b0}} : lock_run;
   assign track_next = track || locked;
   assign lost = track ? (loss_run >= loss_limit) : (!locked && pull_expired);
