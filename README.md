@@ -43,7 +43,7 @@ This is release 1.1, which holds two blocks: the acquisition engine in its small
 The tracking baseband `sacq_trk` has these features:
 
 - Twelve channels, each with a 32-bit carrier NCO and the acquisition engine's 3-bit tables, a 32-bit code NCO at a nominal step of 2^28, a G1/G2 generator whose G2 initial state selects any GPS, SBAS or QZSS L1 C/A code, early, prompt and late replicas half a chip apart and six 18-bit accumulators dumped at every code epoch.
-- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds), a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, with a test in track that reports a removed signal before and after bit sync and without data bits, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
+- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds), a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, with tests in track over each data bit and, before bit sync and without data bits, over 20 ms windows that report a removed signal, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
 - Results commit exactly 4,096 samples after the epoch they came from, so every value software sees depends on the samples alone, and a generation number per channel discards the results of a stopped channel.
 - A handoff that checks each hit's PRN and age, takes the lowest idle channel and steps the hit's code epoch to a start sample at the Doppler-scaled code period, and software starts and stops by register.
 - Measurement ticks that latch every channel's code phase, epoch and bit counts, carrier cycles and phase, with the tick's sample count.
@@ -66,7 +66,7 @@ make lint elab test coverage formal mutants
 | --- | --- |
 | `make sim TB=name [SIM=verilator\|fourstate] [SEED=n]` | One testbench on one simulator |
 | `make detection` | 200-trial detection and false-alarm runs on the reference model, and the detection bound with one fine candidate on the true cell |
-| `make tracking` | The tracking baseband's targets on its reference model: pull-in, tracking at 30 and 40 dB-Hz, code error, bit sync and bit errors, C/N0 and loss, 200 or 24 trials each on seeds 80,000 and up (outside CI) |
+| `make tracking` | The tracking baseband's targets on its reference model: pull-in, tracking at 30 and 40 dB-Hz, code error, bit sync and bit errors, C/N0 and loss, 24 to 200 trials each on seeds 80,000 and up, and the same targets with several signals on one front end (`lossmix`, `holdmix`) (outside CI) |
 | `make trk-long` | Long random and bit runs of the tracking testbench against its model, from `dv/tests_long.list` (outside CI) |
 | `make thresholds` | The fine threshold's reset value from its own noise-only seeds |
 | `make throughput` | Latency and cycles per PRN of both builds |
@@ -111,23 +111,25 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +247.5 ps / +793.6 ps (85,315 cells) | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros | none set | 90,389 cells, 12,726 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst setup slack after layout, WC / BC corner | 0 or more | +341.6 / +448.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst hold slack after layout, WC / BC corner | 0 or more | +58.1 / +14.4 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Routed nets and router DRC violations | all routed, none | 94,587 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +244.5 ps / +586.3 ps (85,850 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 90,149 cells, 12,703 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +331.9 / +448.3 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +59.8 / +15.5 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 94,327 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
 | Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
 | Leakage of the state RAM macro, which has no sleep pin | none set | 0.129 mW | `make pnr PNR_BUILDS=sacq_trk` |
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
-| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 18 of 24 (21 reached track) | `make tracking` |
-| Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 24 trials | every trial | 24 of 24 | `make tracking` |
+| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
+| Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 144 trials | every trial | 143 of 144 | `make tracking` |
+| Lock kept for 10 s with three signals on one front end and software starts with a hit's errors (`holdmix`), 48 trials each: 30 dB-Hz, 40 dB-Hz with 50 Hz/s, and no loss at 35 dB-Hz | every trial | 40 of 48 at 30 dB-Hz (47 reached track), 46 of 48 at 40 dB-Hz, 48 of 48 at 35 dB-Hz | `make tracking` |
 | RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0136 chip | `make tracking` |
 | Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 100% (200 of 200, none at a wrong millisecond), 50% within 550 ms, 99% within 914 ms, slowest 1,154 ms | `make tracking` |
 | Bit errors at 35 dB-Hz | none in 1,500 bits | none in 19,049 bits | `make tracking` |
-| C/N0 within 1 dB, mean over 2 to 3 s after the start, 30 to 45 dB-Hz, 192 channels | every channel | 188 of 192 (two 30 dB-Hz channels not tracking), worst 1.225 dB | `make tracking` |
-| Loss reported within 200 ms of the switch-off from a channel in track, 24 trials at 35 / 45 dB-Hz each: after bit sync, before bit sync, without data bits | every trial | 24 of 24 in every case, slowest 122.7 / 117.2 ms after bit sync, 148.9 / 144.8 ms before it, 96.8 / 117.2 ms without data bits | `make tracking` |
+| C/N0 within 1 dB, mean over 2 to 3 s after the start, 30 to 45 dB-Hz, 192 channels | every channel | 189 of 192 (one 30 dB-Hz channel not tracking), worst 1.225 dB | `make tracking` |
+| Loss reported within 200 ms of the switch-off from a channel in track, 24 trials at 35 / 45 dB-Hz each: after bit sync, before bit sync, without data bits | every trial | 24 of 24 in every case, slowest 122.7 / 117.2 ms after bit sync, 189.3 / 131.9 ms before it, 113.6 / 165.2 ms without data bits | `make tracking` |
+| Loss reported within 200 ms with six signals on one front end, each removed 20 to 120 ms after its channel reaches track (`lossmix`), 200 removals before bit sync with data bits and 100 without at 35 / 45 dB-Hz each | every removal | 199 / 197 with data bits (one trial synchronized before its removal; late reports 204.6, 219.2 and 223.3 ms at 45 dB-Hz, slowest 193.0 ms at 35 dB-Hz), 100 / 100 without (slowest 139.2 / 178.2 ms) | `make tracking` |
 | No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 24 of 24 | `make tracking` |
 | Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,389 of 15,262) | `make power` |
 | Clock edges of idle channels, `trk_power` | none | none in 9,233,833 idle-channel cycles | `make power` |
@@ -138,7 +140,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in about 13 minutes on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
-The tracking baseband, with 85,315 cells after synthesis and 90,389 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about three minutes on four cores.
+The tracking baseband, with 85,850 cells after synthesis and 90,149 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about three minutes on four cores.
 
 ## Repository
 
