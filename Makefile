@@ -40,7 +40,7 @@ help:
 	@echo "make synth       each build synthesized for ASAP7, slack per clock in $(BUILD_DIR)/synth"
 	@echo "make pnr         each build and the tracking block placed and routed at both corners and proved against the RTL, in $(BUILD_DIR)/pnr"
 	@echo "make detection   200-trial detection and false-alarm runs on the reference model, and the detection bound"
-	@echo "make tracking    tracking targets on the tracking model (about 20 minutes)"
+	@echo "make tracking    tracking targets on the tracking model (about 15 minutes)"
 	@echo "make thresholds  the fine threshold's reset value from its own noise-only seeds"
 	@echo "make throughput  cycles per PRN over a 32-job queue in both builds"
 	@echo "make power       clock enables when idle and during a job in both builds"
