@@ -507,6 +507,30 @@ void cn0(const Options& options) {
   report("C/N0: worst error of a tracking channel (dB)", worst, "<= 1", worst <= 1.0);
 }
 
+// a loss report is awaited for up to 3 s after each removal
+bool removals_reported(const Bench& bench) {
+  for (const ChannelLog& log : bench.logs())
+    if (log.loss_sample < 0 && (log.off_sample == UINT64_MAX || bench.count() < log.off_sample + 3000 * kMs)) return false;
+  return true;
+}
+
+// a removal as the channel saw it, from the sample at which it counts as in track
+struct RemovalOutcome {
+  bool reached;
+  bool lost_early;
+  bool synced;
+  double delay;
+};
+
+RemovalOutcome removal_outcome(const ChannelLog& log, int64_t tracked) {
+  RemovalOutcome outcome;
+  outcome.reached = tracked >= 0 && log.off_sample != UINT64_MAX && static_cast<uint64_t>(tracked) < log.off_sample;
+  outcome.lost_early = log.loss_sample >= 0 && static_cast<uint64_t>(log.loss_sample) < log.off_sample;
+  outcome.synced = log.sync_sample >= 0 && static_cast<uint64_t>(log.sync_sample) <= log.off_sample;
+  outcome.delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, log.off_sample);
+  return outcome;
+}
+
 enum class Removal { kAfterSync, kBeforeSync, kNoBits };
 
 // one kind of removal at one C/N0; a trial that never reads track, is lost before the removal or is
@@ -520,13 +544,6 @@ void loss_case(const Options& options, uint64_t seed, double level, Removal kind
   int in_time = 0, never = 0, early = 0, wrong_state = 0, removed = 0;
   double worst = 0.0;
 
-  // a report is awaited for up to 3 s after the removal
-  const uint64_t wait = 3000 * kMs;
-  auto finished = [&](const Bench& bench) {
-    for (const ChannelLog& log : bench.logs())
-      if (log.loss_sample < 0 && (log.off_sample == UINT64_MAX || bench.count() < log.off_sample + wait)) return false;
-    return true;
-  };
   runs(case_options, trials, kind == Removal::kAfterSync ? 2000 * kMs : 6500 * kMs,
        [&](Random& random, int index) {
          Plan plan;
@@ -545,11 +562,8 @@ void loss_case(const Options& options, uint64_t seed, double level, Removal kind
        [&](Bench& bench, int index, const Plan& plan) {
          const ChannelLog& log = bench.logs()[index];
          const int64_t tracked = kind == Removal::kAfterSync ? log.lock_sample : log.phase_lock_sample;
-         const bool reached = tracked >= 0 && log.off_sample != UINT64_MAX && static_cast<uint64_t>(tracked) < log.off_sample;
-         const bool lost_early = log.loss_sample >= 0 && static_cast<uint64_t>(log.loss_sample) < log.off_sample;
-         const bool synced = log.sync_sample >= 0 && static_cast<uint64_t>(log.sync_sample) <= log.off_sample;
+         const auto [reached, lost_early, synced, delay] = removal_outcome(log, tracked);
          const bool state_right = kind == Removal::kAfterSync ? synced : !synced;
-         const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, log.off_sample);
          if (!reached) {
            ++never;
          } else if (lost_early) {
@@ -567,7 +581,7 @@ void loss_case(const Options& options, uint64_t seed, double level, Removal kind
                        log.off_sample == UINT64_MAX ? -1.0 : ms_since(static_cast<int64_t>(log.off_sample), log.start_sample),
                        delay);
        },
-       finished);
+       removals_reported);
   std::printf("%s%d of %d never read track before the removal, %d lost before it, %d removed %s\n", name.c_str(), never,
               trials, early, wrong_state, kind == Removal::kAfterSync ? "before sync" : "after sync");
   report(name + "reported within 200 ms (trials)", in_time, "all " + std::to_string(trials), in_time == trials);
@@ -706,13 +720,6 @@ void loss_mix(const Options& options) {
                                 {"lossmix 45 dB-Hz no bits: ", 45.0, true}};
   const std::vector<int> layout = {0, 0, 1, 1, 2, 3};
 
-  // a report is awaited for up to 3 s after the removal
-  const uint64_t wait = 3000 * kMs;
-  auto finished = [&](const Bench& bench) {
-    for (const ChannelLog& log : bench.logs())
-      if (log.loss_sample < 0 && (log.off_sample == UINT64_MAX || bench.count() < log.off_sample + wait)) return false;
-    return true;
-  };
 
   for (int run = 0; run < run_count; ++run) {
     Random random = run_random(options, run);
@@ -728,11 +735,7 @@ void loss_mix(const Options& options) {
     auto judge = [&](Bench& bench, int index, const Plan& plan) {
       Class& kind = classes[layout[index]];
       const ChannelLog& log = bench.logs()[index];
-      const bool reached = log.lock_sample >= 0 && log.off_sample != UINT64_MAX &&
-                           static_cast<uint64_t>(log.lock_sample) < log.off_sample;
-      const bool lost_early = log.loss_sample >= 0 && static_cast<uint64_t>(log.loss_sample) < log.off_sample;
-      const bool synced = log.sync_sample >= 0 && static_cast<uint64_t>(log.sync_sample) <= log.off_sample;
-      const double delay = log.loss_sample < 0 ? 1e9 : ms_since(log.loss_sample, log.off_sample);
+      const auto [reached, lost_early, synced, delay] = removal_outcome(log, log.lock_sample);
       bool pass = false;
       ++kind.trials;
       if (!reached) {
@@ -756,7 +759,7 @@ void loss_mix(const Options& options) {
         std::printf("\n");
       }
     };
-    run_plans(options, run, plans, 6500 * kMs, judge, finished);
+    run_plans(options, run, plans, 6500 * kMs, judge, removals_reported);
   }
 
   for (const Class& kind : classes) {
