@@ -720,7 +720,6 @@ void loss_mix(const Options& options) {
                                 {"lossmix 45 dB-Hz no bits: ", 45.0, true}};
   const std::vector<int> layout = {0, 0, 1, 1, 2, 3};
 
-
   for (int run = 0; run < run_count; ++run) {
     Random random = run_random(options, run);
     const std::vector<int> prns = draw_prns(random, static_cast<int>(layout.size()));
