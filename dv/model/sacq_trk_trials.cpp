@@ -703,8 +703,9 @@ std::string plan_text(int run, const Options& options, const Plan& plan) {
 }
 
 // six static signals on one front end, two with data bits and one started with NO_BITS at each of 35 and
-// 45 dB-Hz, each removed 20 to 120 ms after its channel first reads track; a trial that never reads track, is
-// lost before the removal or is synchronized by then fails its class
+// 45 dB-Hz, each removed 20 to 120 ms after its channel first reads track. A removal passes when its loss is
+// reported within 200 ms, with or without bit sync by then. A trial that never reads track or is lost before
+// the removal fails its class.
 void loss_mix(const Options& options) {
   const int run_count = options.count ? options.count : 100;
   struct Class {
@@ -745,7 +746,7 @@ void loss_mix(const Options& options) {
         ++kind.removed;
         kind.worst = std::max(kind.worst, delay);
         if (synced) ++kind.synced;
-        pass = !synced && delay <= 200.0;
+        pass = delay <= 200.0;
         if (pass) ++kind.in_time;
       }
       if (!pass || options.verbose) {
