@@ -507,7 +507,7 @@ The gains are those of the mode that the channel had before this dump (``PLL_PUL
 - ``W' = W + K2 theta + ((KF phi) << 8) + ((KS A) << 8)``, 56-bit signed, with ``KS = 0`` on a dump that finds the channel in pull-in and otherwise ``KS`` the ``K1`` of ``PLL_PULL_IN`` less the ``K1`` of ``PLL_TRACK`` (17-bit signed).
 - ``C = (IF_STEP + (W' >> 24) + ((K1 theta) >> 16)) mod 2^32``.
 - ``R = (2^28 + aid((W' >> 24) mod 2^32) + ((KD D) >> 16)) mod 2^32``.
-- A dump that finds the channel in pull-in then sets ``A' = A + ((theta - A) >> 5)`` (16-bit signed, never wraps), and a dump that finds it in track sets ``A' = 0``.
+- A dump that finds the channel in pull-in then sets ``A' = A + ((theta - A) >> 5)`` (``theta - A`` formed at 17 bits, ``A`` 16-bit signed, which never wraps because it stays between the extremes of ``theta``), and a dump that finds it in track sets ``A' = 0``.
 
 The proportional gain falls from ``PLL_PULL_IN`` to ``PLL_TRACK`` at the switch to track. Under a Doppler rate the loop holds a steady phase error (about 18.5 degrees at 50 Hz/s in pull-in), and the proportional part of the carrier step that this error carries would be lost with the gain, which the narrower track loop answers with a slip. ``A`` averages ``theta`` over about the last 32 dumps of pull-in, so the first dump in track moves that part into ``W``, with the noise of one dump reduced by the average, and the later dumps in track add nothing.
 
@@ -534,7 +534,7 @@ The lock detector works on the prompt summed coherently over a block of periods,
      - ``m = BIT_POSITION``
      - ``m = (BIT_POSITION + 19) mod 20``
 
-A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and every dump keeps, in its block step, the extremes of the block's in-phase prefix sums: a dump that starts a block sets ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and any other dump sets ``IMAX = max(IMAX, IB)`` and ``IMIN = min(IMIN, IB)`` with the new ``IB`` (``IH`` and ``QH`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 22-bit magnitudes). The weak test of such a channel spans the window of 20 periods formed by the closing block and the block before it. After that test the closing dump keeps the block's ``IB`` as summed (before the choice below), ``IMAX``, ``IMIN`` and ``AB`` as ``IBP``, ``MAXP``, ``MINP`` and ``ABP``, at the same widths. A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
+A dump that starts a block sets ``IB = IP``, ``QB = QP``, ``AB = |IP|`` and ``block_active = 1``. Any other dump adds ``IP`` to ``IB``, ``QP`` to ``QB`` and ``|IP|`` to ``AB`` while ``block_active`` (``IB`` and ``QB`` 23-bit signed, ``AB`` 23-bit unsigned). For a channel with data bits that the dump finds not synchronized, the dump with ``m = 4`` or ``m = 14`` also copies the new ``IB`` and ``QB`` into ``IH`` and ``QH`` (the sums of the block's first five periods), and every dump keeps, in its block step, the extremes of the block's in-phase prefix sums: a dump that starts a block sets ``IMAX = max(0, IP)`` and ``IMIN = min(0, IP)``, and any other dump sets ``IMAX = max(IMAX, IB)`` and ``IMIN = min(IMIN, IB)`` with the new ``IB`` (``IH`` and ``QH`` 23-bit signed; ``IMAX`` is never negative and ``IMIN`` never positive, and both are held as 22-bit magnitudes). The weak test of such a channel spans the window of 20 periods formed by the closing block and the block before it. Every dump that closes a 10-period block, in pull-in or in track, then keeps the block's ``IB`` as summed (before the choice below), ``IMAX``, ``IMIN`` and ``AB`` as ``IBP``, ``MAXP``, ``MINP`` and ``ABP``, at the same widths, after its weak test if it has one. A dump that ends a block while ``block_active`` closes it and clears ``block_active``. The block step of a dump acts before its bit synchronization step. The dump that synchronizes the channel (see Bit synchronization) then clears ``block_active`` without closing the block in progress, so ``LF``, ``ok`` and ``bad`` keep their values, and the first synchronized block starts at the next ``m = BIT_POSITION``. A dump that both ends a block and synchronizes the channel closes that block first. A block of a channel with data bits therefore holds exactly 10 or 20 periods, and the first block after a start begins with period 0.
 
 A 10-period block may hold a data bit edge at an unknown period. When it closes, its sums are compared with the sums that a bit change after the fifth period would give, ``DI = 2 IH - IB`` and ``DQ = 2 QH - QB``, and when ``DI^2 + DQ^2 > IB^2 + QB^2`` the block takes ``(IB, QB) = (DI, DQ)`` (48-bit unsigned squares, 24-bit signed ``DI`` and ``DQ``). A bit edge then costs at most half of the block's amplitude, and on noise alone the choice by magnitude leaves the phase error as evenly spread as before. Blocks of 1 and 20 periods are taken as they are.
 
@@ -544,7 +544,7 @@ When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``
 - the dump finds a channel with data bits not synchronized, closes a block of 10 periods and has ``3 M < 2 (ABP + AB)``, with the window's in-phase sum ``IW = IBP + IB`` (``IB`` as summed) and ``M = max(2 max(MAXP, IBP + IMAX) - IW, IW - 2 min(MINP, IBP + IMIN))`` (``M`` is never negative, and ``3 M`` and ``2 (ABP + AB)`` are compared without wrap),
 - the channel has no data bits, the dump has ``m = 9`` or ``m = 19`` and ``2 (IHP + IH) < 3 (QHP + QH)`` after this dump's window step (compared without wrap).
 
-A channel without data bits uses ``IH`` and ``QH`` for sums over the halves of 10 periods from ``m = 0`` to ``m = 9`` and from ``m = 10`` to ``m = 19``, and never copies block sums into them: a dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump, and after that test a dump with ``m = 9`` or ``m = 19`` keeps ``IH`` and ``QH`` as ``IHP`` and ``QHP``, at the same widths, so that its test spans the window of 20 periods formed by the half and the half before it. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. A weak dump sets ``bad``, which holds until the filter has come back below ``LOSS_THRESHOLD``, so noise that makes most windows weak keeps ``loss_count`` rising. Noise passes a window in about one case of nine, and noise that the PLL follows holds ``u`` below an eighth of a turn, so the blocks of a passing window can clear ``bad`` within two blocks. The windows are therefore tested every 10 periods and overlap by half, so that the next weak window comes before ``bad`` clears. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
+A channel without data bits uses ``IH`` and ``QH`` for sums over the halves of 10 periods from ``m = 0`` to ``m = 9`` and from ``m = 10`` to ``m = 19``, and never copies block sums into them: a dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Every dump with ``m = 9`` or ``m = 19``, in pull-in or in track, then keeps ``IH`` and ``QH`` as ``IHP`` and ``QHP``, at the same widths, so that the test spans the window of 20 periods formed by the half and the half before it. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. A weak dump sets ``bad``, which holds until the filter has come back below ``LOSS_THRESHOLD``, so noise that makes most windows weak keeps ``loss_count`` rising. Noise passes a window in about one case of nine before synchronization and one of twenty without data bits, and noise that the PLL follows holds ``u`` below an eighth of a turn, so two blocks that pass can bring the filter back below ``LOSS_THRESHOLD``. The windows are therefore tested every 10 periods and overlap by half, so that ``bad`` clears only after two windows in a row pass. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 
