@@ -362,7 +362,7 @@ Two later changes were reviewed in the same way before their RTL was written: th
    * - WS-01
      - A channel with data bits in track before bit sync, signal removed at 35 or 45 dB-Hz. With the window tested once every 20 ms, 7 and 15 of about 4,000 removals each in 2,000 runs of ``lossmix`` on development seeds were still reported after 200 ms (the 10-period rule gave 22 and 17). After one weak window a window of noise that the PLL follows can just pass the test, and its blocks bring the filter back below ``LOSS_THRESHOLD``.
      - high
-     - None in this release. A window of 20 periods tested at every block close (``m = 9`` as well as ``m = 19``) gave no late report in 1,000 scratch runs, but needs the sums and prefix extremes of the previous half window, about 88 bits that the full loop state does not have. The miss is listed among the known issues with its figures.
+     - The windows are now tested at every block close, on the closing half and the half before it (OW-01 to OW-03), with the loop state grown to hold the earlier half.
      - ``make tracking`` (``lossmix``, loss before bit sync), ``trk_lossmix_short``, ``trk_loss_short``
    * - WS-02
      - A 30 dB-Hz channel that the rule without weak tests before bit sync keeps for 10 s is lost 260 ms after track under the window rule (one of 144 scratch ``holdmix`` runs, against 128 and 127 kept).
@@ -392,5 +392,49 @@ Two later changes were reviewed in the same way before their RTL was written: th
    * - WS-07
      - Each step of ``K1`` that ``W`` takes up acts as extra integral gain. Over 32 steps at the reset gains it is about 3.7 times the track ``K2`` (``omega_n`` about 59 rad/s for 32 ms), and the reference model then lost 2 of the 12 channels of ``trk_track30_short`` shortly after the switch.
      - medium
-     - Over 256 dumps the extra gain is under half of the track ``K2``, and on development seeds the 50 Hz/s ramp at 40 dB-Hz kept 144 of 144 and the 30 dB-Hz hold 128 of 144. But during the steps the wider loop follows the noise after a removal, and a loss before bit sync in ``trk_loss_short`` came 280 ms after the removal, a test that had passed. The steps were withdrawn, and the ramp miss is listed among the known issues.
+     - Over 256 dumps the extra gain is under half of the track ``K2``, and on development seeds the 50 Hz/s ramp at 40 dB-Hz kept 144 of 144 and the 30 dB-Hz hold 128 of 144. But during the steps the wider loop follows the noise after a removal, and a loss before bit sync in ``trk_loss_short`` came 280 ms after the removal, a test that had passed. The steps were withdrawn, and the switch now moves the average phase error of pull-in into ``W`` once (OW-06).
      - ``make tracking`` (hold at 40 dB-Hz, loss before bit sync), ``trk_loss_short``
+
+Overlapping windows and the switch transfer
+-------------------------------------------
+
+The weak tests before bit sync and without data bits were then moved to every block close, each on the window of 20 periods formed by the closing 10-period block or half and the one before it, and the first dump in track was given the transfer of ``K1``'s step from an average of ``theta`` over about 32 pull-in dumps. The change was reviewed before its RTL by a reviewer who worked the cases by hand and with scripts of a simplified loss model and a brute-force check of ``M`` over every edge position. The figures measured on the reference model come from scratch copies of it on development seeds (70,000 to 77,999).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OW-01
+     - The text kept the earlier half "after the weak test", which a dump in pull-in does not have. A channel that reaches track at ``m = 12`` after a pull-in block of ten prompts of +1,000 passes its first window test at ``m = 19`` if the pull-in close kept that block and is weak if it did not.
+     - medium
+     - Every dump that closes a 10-period block, and every dump with ``m = 9`` or ``m = 19`` of a channel without data bits, keeps the half in pull-in and in track.
+     - ``model_trk_unit``, ``trk_loop_unit``
+   * - OW-02
+     - Weak, pass, pass: after a weak window two passing windows in a row bring the filter below ``LOSS_THRESHOLD`` (4,194,304, 3,209,728, 2,471,296 with ``u = 1,000``), so the text's claim that the next weak window always comes before ``bad`` clears was wrong. Two overlapping windows of noise pass together in 3.0% of cases, and the reviewer's simplified model reported 4 of 10,000 removals after 200 ms when the PLL held ``u`` to half its noise spread.
+     - medium
+     - The text says that ``bad`` clears only after two windows in a row pass. On the reference model no removal was reported after 200 ms in 800 ``lossmix`` runs (3,200 removals with data bits and 1,600 without, slowest 169.9 and 151.8 ms), where the window tested every 20 periods had reported 8 of the first 1,600 removals with data bits late. The target figures are those of ``make tracking``.
+     - ``make tracking`` (``lossmix``, ``loss``), ``trk_lossmix_short``, ``trk_lossmix_nobits``
+   * - OW-03
+     - Testing every 10 periods doubles the tests that a channel holding lock can meet, and ``loss_count`` turns more false weak windows into losses. The reviewer's model lost 5% instead of 0.25% of channels with data bits at 30 dB-Hz less 2.5 dB within 3 s, and 61.5% instead of 8.5% without data bits at 33 dB-Hz less 1.5 dB within 10 s.
+     - medium
+     - Measured on the reference model: with data bits the 30 dB-Hz hold kept 133 of 144 against 129 (``track30``) and 40 of 48 against 40 (``holdmix``), so that rule was kept. Without data bits, software starts kept 10 s in 48 of 48 at 34 dB-Hz as before, 45 of 48 at 33 dB-Hz against 48, and 9 of 48 at 32 dB-Hz against 37. Testing at ``m = 9`` only while ``bad`` kept 45 and 19 of 48 and slowed the reports without data bits (slowest 177 against 150 ms), so it was not taken. The hold without data bits below 34 dB-Hz, which no target asks for, is listed among the known issues.
+     - ``make tracking`` (hold at 30 dB-Hz, ``holdmix``, no loss at 35 dB-Hz without data bits)
+   * - OW-04
+     - The new fields (``IBP``, ``MAXP``, ``MINP``, ``ABP``, ``IHP``, ``QHP`` and ``A``, about 150 bits with ``IBP`` in the bits ``IW`` held) do not fit the 14 spare bits of ten words, and the 128-word RAM has 8 free words, not the 12 an eleventh word needs. The microarchitecture and the known issues still described the old window.
+     - medium
+     - The loop state is twelve 64-bit words per channel on one 256-word RAM, and the microarchitecture and the known issues were changed with the RTL.
+     - ``trk_loop_unit``, ``make pnr``
+   * - OW-05
+     - Noise passes the window test without data bits in about one window of twenty (0.048), not one of nine (0.110, before bit sync).
+     - low
+     - The text gives both rates.
+     - none (explanation only)
+   * - OW-06
+     - ``theta - A`` can reach 32,769 (``theta = 16,385``, ``A = -16,384``), which wraps in 16 bits and turns the step of ``A`` from +1,024 into -1,024.
+     - low
+     - ``theta - A`` is formed at 17 bits. ``A`` stays between the extremes of ``theta``, and ``(KS A) << 8`` stays below 2^40, so neither wraps. The transfer kept the 50 Hz/s ramp at 40 dB-Hz in 288 of 288 trials against 279 (``track40``) with the 30 dB-Hz holds above, and averages over 16 and 64 dumps kept the ramp too but kept 38 and 43 of 48 at 30 dB-Hz against 44 for 32 dumps.
+     - ``model_trk_unit``, ``make tracking`` (hold at 40 dB-Hz, ``holdmix``), ``trk_holdmix_short``
