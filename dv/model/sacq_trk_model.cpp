@@ -255,6 +255,8 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   // a carrier already in phase in pull-in takes the track FLL gain
   const int64_t kf = was_track || state.ok ? gain_high(config.fll_gain) : gain_low(config.fll_gain);
   const int64_t kd = was_track ? gain_high(config.dll_gain) : gain_low(config.dll_gain);
+  // the proportional step that the fall of K1 at the switch would drop, moved into W from the pull-in average
+  const int64_t ks = was_track ? int64_t{gain_low(config.pll_pull_in)} - int64_t{gain_low(config.pll_track)} : 0;
 
   // discriminators
   int64_t pll_pair[2] = {ip < 0 ? -ip : ip, ip < 0 ? -qp : qp};
@@ -287,12 +289,15 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   const int64_t code_error = divide(early - late, early + late);
 
   // filters
-  state.w = wrap(state.w + k2 * theta + ((kf * phi) * 256), 56);
+  state.w = wrap(state.w + k2 * theta + ((kf * phi) * 256) + ((ks * state.average) * 256), 56);
   const uint32_t frequency = static_cast<uint32_t>(state.w >> 24);
   Result result{};
   result.carrier = config.if_step + frequency + static_cast<uint32_t>((k1 * theta) >> 16);
   result.code = kCodeNominal + static_cast<uint32_t>(aid(frequency)) + static_cast<uint32_t>((kd * code_error) >> 16);
   result.generation = dump.generation;
+
+  // average phase error of pull-in
+  state.average = was_track ? 0 : static_cast<int32_t>(state.average + ((theta - state.average) >> 5));
 
   // lock detector on coherent blocks: one period without bits, 10 before sync, the bit after it
   const int m = dump.ms;
@@ -310,36 +315,32 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
   if (block_start) {
     state.ib = static_cast<int32_t>(ip);
     state.qb = static_cast<int32_t>(qp);
-    // before sync AB runs on over the whole window from m = 0 to m = 19
-    const uint64_t carried = ten_periods && m == 10 ? state.ab : 0;
-    state.ab = static_cast<uint32_t>((carried + magnitude(ip)) & 0x7fffff);
+    state.ab = static_cast<uint32_t>(magnitude(ip));
     state.block_active = true;
   } else if (state.block_active) {
     state.ib = static_cast<int32_t>(wrap(state.ib + ip, 23));
     state.qb = static_cast<int32_t>(wrap(state.qb + qp, 23));
     state.ab = static_cast<uint32_t>((state.ab + magnitude(ip)) & 0x7fffff);
   }
-  if (ten_periods && m % 10 == 4) {
-    state.ih = state.ib;
-    state.qh = state.qb;
-  }
 
-  // in-phase window sum and its prefix extremes before sync
+  // prefix extremes of the block's in-phase sum and its first half before sync
   if (ten_periods) {
-    if (m == 0) {
-      state.iw = static_cast<int32_t>(ip);
+    if (block_start) {
       state.imax = static_cast<int32_t>(std::max<int64_t>(0, ip));
       state.imin = static_cast<int32_t>(std::min<int64_t>(0, ip));
     } else {
-      state.iw = static_cast<int32_t>(wrap(state.iw + ip, 23));
-      state.imax = std::max(state.imax, state.iw);
-      state.imin = std::min(state.imin, state.iw);
+      state.imax = std::max(state.imax, state.ib);
+      state.imin = std::min(state.imin, state.ib);
+    }
+    if (m % 10 == 4) {
+      state.ih = state.ib;
+      state.qh = state.qb;
     }
   }
 
-  // window sums of the prompt magnitudes without data bits
+  // half sums of the prompt magnitudes without data bits
   if (state.no_bits) {
-    if (m == 0) {
+    if (m % 10 == 0) {
       state.ih = static_cast<int32_t>(magnitude(ip));
       state.qh = static_cast<int32_t>(magnitude(qp));
     } else {
@@ -347,9 +348,11 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
       state.qh = static_cast<int32_t>(state.qh + magnitude(qp));
     }
   }
+
   if (block_end && state.block_active) {
     state.block_active = false;
     const int64_t summed = state.ib;
+
     // a bit change after the fifth period, when that gives the larger sum
     if (ten_periods) {
       const int64_t di = 2 * int64_t{state.ih} - state.ib, dq = 2 * int64_t{state.qh} - state.qb;
@@ -367,19 +370,35 @@ Result Model::loop_dump(LoopState& state, const LoopConfig& config, const DumpEv
     state.lf = static_cast<int32_t>(wrap(state.lf + ((error - state.lf) >> shift), 24));
 
     // weak blocks in track restart the filter at a quarter turn
+    const bool half_end = m % 10 == 9;
     bool weak = false;
     if (was_track) {
       if (state.no_bits) {
-        weak = m == 19 && 2 * int64_t{state.ih} < 3 * int64_t{state.qh};
+        weak = half_end && 2 * (int64_t{state.ihp} + state.ih) < 3 * (int64_t{state.qhp} + state.qh);
       } else if (ten_periods) {
-        // the largest in-phase sum of a sign change after any one period of the window
-        const int64_t window = state.iw;
-        const int64_t most = std::max(2 * int64_t{state.imax} - window, window - 2 * int64_t{state.imin});
-        weak = m == 19 && 3 * most < 2 * int64_t{state.ab};
+        // the largest in-phase sum of a sign change after any one period of this block and the one before
+        const int64_t window = state.ibp + summed;
+        const int64_t high = std::max<int64_t>(state.maxp, int64_t{state.ibp} + state.imax);
+        const int64_t low = std::min<int64_t>(state.minp, int64_t{state.ibp} + state.imin);
+        const int64_t most = std::max(2 * high - window, window - 2 * low);
+        weak = 3 * most < 2 * (int64_t{state.abp} + state.ab);
       } else {
         weak = 2 * magnitude(summed) < state.ab;
       }
     }
+
+    // earlier half of the next window
+    if (ten_periods) {
+      state.ibp = static_cast<int32_t>(summed);
+      state.maxp = state.imax;
+      state.minp = state.imin;
+      state.abp = state.ab;
+    }
+    if (state.no_bits && half_end) {
+      state.ihp = state.ih;
+      state.qhp = state.qh;
+    }
+
     if (weak) state.lf = 1 << 22;
     state.ok = state.lf < lock_threshold << 14;
     state.bad = state.lf > loss_threshold << 14;

@@ -358,7 +358,11 @@ struct Model::LoopState {
   int32_t ib = 0, qb = 0;
   uint32_t ab = 0;
   int32_t ih = 0, qh = 0;
-  int32_t iw = 0, imax = 0, imin = 0;
+  int32_t imax = 0, imin = 0;
+  int32_t ibp = 0, maxp = 0, minp = 0;
+  uint32_t abp = 0;
+  int32_t ihp = 0, qhp = 0;
+  int32_t average = 0;
   uint32_t pull_ms = 0, lock_count = 0, loss_count = 0;
   bool track = false;
   std::array<uint8_t, 20> histogram{};

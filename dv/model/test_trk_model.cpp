@@ -955,6 +955,117 @@ void test_lock_blocks() {
   }
 }
 
+struct Prompt {
+  int ip, qp;
+};
+
+// the PLL angle of a pair by hand: negated into the right half-plane, shifted to 20 significant bits
+int64_t hand_angle(int64_t i, int64_t q) {
+  if (i < 0) {
+    i = -i;
+    q = -q;
+  }
+  const int64_t largest = std::max(std::abs(i), std::abs(q));
+  int bits = 0;
+  while (bits < 62 && (largest >> bits) != 0) ++bits;
+  const int shift = 20 - bits;
+  const int64_t x = shift >= 0 ? i * (int64_t{1} << shift) : floor_shift(i, -shift);
+  const int64_t y = shift >= 0 ? q * (int64_t{1} << shift) : floor_shift(q, -shift);
+  return vectoring(x, y).angle;
+}
+
+int64_t hand_error(int64_t i, int64_t q) { return i == 0 && q == 0 ? 16384 : std::abs(hand_angle(i, q)); }
+
+// the largest in-phase sum that one sign change after any period of a window gives, trying every place
+int64_t hand_most(const std::vector<Prompt>& window) {
+  int64_t total = 0;
+  for (const Prompt& prompt : window) total += prompt.ip;
+  int64_t most = std::abs(total), before = 0;
+  for (const Prompt& prompt : window) {
+    before += prompt.ip;
+    most = std::max(most, std::abs(before - (total - before)));
+  }
+  return most;
+}
+
+int64_t hand_magnitudes(const std::vector<Prompt>& window) {
+  int64_t sum = 0;
+  for (const Prompt& prompt : window) sum += std::abs(prompt.ip);
+  return sum;
+}
+
+bool hand_weak(const std::vector<Prompt>& window) { return 3 * hand_most(window) < 2 * hand_magnitudes(window); }
+
+struct HandClose {
+  int m;
+  bool weak;
+  int64_t lf;
+};
+
+// a channel with data bits in track before sync: each 10-period block closes with B or D, whichever is
+// larger, and is weak on its 20-period window with the block before it (10 zero prompts after the seed)
+std::vector<HandClose> hand_presync(int64_t lf, int first, const std::vector<Prompt>& prompts) {
+  std::vector<Prompt> earlier(10, Prompt{0, 0}), block;
+  std::vector<HandClose> closes;
+  bool active = false;
+  for (size_t k = 0; k < prompts.size(); ++k) {
+    const int m = (first + static_cast<int>(k)) % 20;
+    if (m % 10 == 0) {
+      block.clear();
+      active = true;
+    }
+    if (!active) continue;
+    block.push_back(prompts[k]);
+    if (m % 10 != 9) continue;
+    active = false;
+
+    int64_t bi = 0, bq = 0, hi = 0, hq = 0;
+    for (int j = 0; j < 10; ++j) {
+      bi += block[j].ip;
+      bq += block[j].qp;
+      if (j < 5) {
+        hi += block[j].ip;
+        hq += block[j].qp;
+      }
+    }
+    const int64_t di = 2 * hi - bi, dq = 2 * hq - bq;
+    if (di * di + dq * dq > bi * bi + bq * bq) {
+      bi = di;
+      bq = dq;
+    }
+
+    std::vector<Prompt> window = earlier;
+    window.insert(window.end(), block.begin(), block.end());
+    const bool weak = hand_weak(window);
+    lf = weak ? 1 << 22 : filtered(lf, hand_error(bi, bq), 2);
+    closes.push_back({m, weak, lf});
+    earlier = block;
+  }
+  return closes;
+}
+
+// a channel without data bits in track: one-period blocks, and at m = 9 and 19 the window of the last 20
+// prompts (zero before the seed) is weak when 2 sum |IP| < 3 sum |QP|
+std::vector<HandClose> hand_plain(int64_t lf, int first, const std::vector<Prompt>& prompts) {
+  std::vector<Prompt> history(20, Prompt{0, 0});
+  std::vector<HandClose> closes;
+  for (size_t k = 0; k < prompts.size(); ++k) {
+    const int m = (first + static_cast<int>(k)) % 20;
+    history.push_back(prompts[k]);
+    lf = filtered(lf, hand_error(prompts[k].ip, prompts[k].qp), 5);
+    if (m % 10 != 9) continue;
+    int64_t in_phase = 0, quadrature = 0;
+    for (size_t j = history.size() - 20; j < history.size(); ++j) {
+      in_phase += std::abs(history[j].ip);
+      quadrature += std::abs(history[j].qp);
+    }
+    const bool weak = 2 * in_phase < 3 * quadrature;
+    if (weak) lf = 1 << 22;
+    closes.push_back({m, weak, lf});
+  }
+  return closes;
+}
+
 // weak blocks of a channel in track before sync and without data bits
 void test_weak_blocks() {
   // a margin of 255 keeps these channels from synchronizing
@@ -967,14 +1078,29 @@ void test_weak_blocks() {
     state.lf = locked;
     return state;
   };
-  struct Prompt {
-    int ip, qp;
-  };
   auto block = [&](Model::LoopState& state, int first, const std::vector<Prompt>& prompts) {
     Result result{};
     for (size_t k = 0; k < prompts.size(); ++k)
-      result = loop_step(state, config, first + static_cast<int>(k), prompts[k].ip, prompts[k].qp);
+      result = loop_step(state, config, (first + static_cast<int>(k)) % 20, prompts[k].ip, prompts[k].qp);
     return result;
+  };
+
+  // LF after each close of the model, to set against the hand closes
+  auto model_closes = [&](Model::LoopState& state, int first, const std::vector<Prompt>& prompts) {
+    std::vector<HandClose> closes;
+    for (size_t k = 0; k < prompts.size(); ++k) {
+      const int m = (first + static_cast<int>(k)) % 20;
+      const bool closing = state.block_active && m % 10 == 9;
+      loop_step(state, config, m, prompts[k].ip, prompts[k].qp);
+      if (closing || (state.no_bits && m % 10 == 9)) closes.push_back({m, state.lf == 1 << 22, state.lf});
+    }
+    return closes;
+  };
+  auto differing = [](const std::vector<HandClose>& model, const std::vector<HandClose>& hand) {
+    const size_t common = std::min(model.size(), hand.size());
+    double count = static_cast<double>(std::max(model.size(), hand.size()) - common);
+    for (size_t k = 0; k < common; ++k) count += model[k].m != hand[k].m || model[k].lf != hand[k].lf;
+    return count;
   };
 
   auto in_phase = [](const std::vector<int>& values) {
@@ -987,48 +1113,60 @@ void test_weak_blocks() {
     return int64_t{std::abs(vectoring(shift >= 0 ? ib << shift : ib >> -shift, 0).angle)};
   };
 
-  // IW and its prefix extremes run on from m = 0 to m = 19, and AB with them
+  // IMAX and IMIN restart with each block, AB sums the block alone, and every close keeps the block
   {
     Model::LoopState state = channel(false, false);
-    state.iw = 999;
     state.imax = 1234;
     state.imin = -567;
+    state.ibp = 89;
+    state.maxp = 90;
+    state.minp = -91;
+    state.abp = 92;
+    state.ihp = 93;
+    state.qhp = 94;
+    state.average = 95;
     Model::loop_seed(state, 0, false);
-    check(state.iw == 0 && state.imax == 0 && state.imin == 0, "seeding clears IW, IMAX and IMIN");
+    check(state.imax == 0 && state.imin == 0 && state.ibp == 0 && state.maxp == 0 && state.minp == 0 &&
+              state.abp == 0 && state.ihp == 0 && state.qhp == 0 && state.average == 0,
+          "seeding clears IMAX, IMIN, the earlier half and A");
 
-    // S = 300, -500, -300 to m = 9, then -700 and 800
+    // S = 300, -500, -300 to m = 9, then -400, 1,100
     block(state, 0, in_phase({300, -800, 200, 0, 0, 0, 0, 0, 0, 0}));
-    check(state.iw == -300 && state.imax == 300 && state.imin == -500 && state.ab == 1300,
-          "IW %.0f IMAX %.0f IMIN %.0f at m = 9", state.iw, state.imax, state.imin);
+    check(state.ib == -300 && state.imax == 300 && state.imin == -500 && state.ab == 1300,
+          "IB %.0f IMAX %.0f IMIN %.0f at m = 9", state.ib, state.imax, state.imin);
+    check(state.ibp == -300 && state.maxp == 300 && state.minp == -500 && state.abp == 1300,
+          "the close at m = 9 keeps IBP %.0f MAXP %.0f MINP %.0f", state.ibp, state.maxp, state.minp);
     loop_step(state, config, 10, -400, 0);
-    check(state.ib == -400 && state.iw == -700 && state.imax == 300 && state.imin == -700 && state.ab == 1700,
-          "the block start at m = 10 keeps the window: IW %.0f IMIN %.0f AB %.0f", state.iw, state.imin, state.ab);
+    check(state.ib == -400 && state.imax == 0 && state.imin == -400 && state.ab == 400,
+          "the block start at m = 10 restarts IMAX, IMIN and AB: IMIN %.0f AB %.0f", state.imin, state.ab);
     loop_step(state, config, 11, 1500, 0);
-    check(state.ib == 1100 && state.iw == 800 && state.imax == 800 && state.imin == -700 && state.ab == 3200,
-          "IW %.0f IMAX %.0f AB %.0f at m = 11", state.iw, state.imax, state.ab);
+    check(state.ib == 1100 && state.imax == 1100 && state.imin == -400 && state.ab == 1900 && state.abp == 1300,
+          "IB %.0f IMAX %.0f AB %.0f at m = 11", state.ib, state.imax, state.ab);
     for (int m = 12; m < 20; ++m) loop_step(state, config, m, 0, 0);
+    check(state.ibp == 1100 && state.maxp == 1100 && state.minp == -400 && state.abp == 1900,
+          "the close at m = 19 keeps IBP %.0f MAXP %.0f ABP %.0f", state.ibp, state.maxp, state.abp);
     loop_step(state, config, 0, 700, 0);
-    check(state.iw == 700 && state.imax == 700 && state.imin == 0 && state.ab == 700,
-          "m = 0 starts a window: IW %.0f IMAX %.0f AB %.0f", state.iw, state.imax, state.ab);
+    check(state.imax == 700 && state.imin == 0 && state.ab == 700, "m = 0 restarts IMAX %.0f AB %.0f", state.imax,
+          state.ab);
     loop_step(state, config, 1, -900, 0);
-    check(state.iw == -200 && state.imax == 700 && state.imin == -200 && state.ab == 1600,
-          "IW %.0f IMIN %.0f AB %.0f at m = 1", state.iw, state.imin, state.ab);
+    check(state.ib == -200 && state.imax == 700 && state.imin == -200 && state.ab == 1600 && state.ibp == 1100,
+          "IB %.0f IMIN %.0f AB %.0f at m = 1", state.ib, state.imin, state.ab);
 
     // only a channel with data bits before sync keeps them
     Model::LoopState plain = channel(true, true);
     block(plain, 0, in_phase({2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000, 2000, -3000}));
-    check(plain.iw == 0 && plain.imax == 0 && plain.imin == 0,
-          "a channel without data bits keeps IW %.0f IMAX %.0f IMIN %.0f", plain.iw, plain.imax, plain.imin);
+    check(plain.imax == 0 && plain.imin == 0 && plain.ibp == 0 && plain.maxp == 0 && plain.abp == 0,
+          "a channel without data bits keeps IMAX %.0f IMIN %.0f IBP %.0f", plain.imax, plain.imin, plain.ibp);
 
-    // a synchronized block that starts at m = 10 sets AB and leaves IW alone
+    // a synchronized block that starts at m = 10 sets AB and leaves IMAX alone
     Model::LoopState synced = channel(true, false);
     synced.synced = true;
     synced.best = 10;
     synced.ab = 5000;
-    synced.iw = 300;
+    synced.imax = 300;
     loop_step(synced, config, 10, -700, 0);
-    check(synced.block_active && synced.ab == 700 && synced.iw == 300,
-          "a synchronized block at m = 10 gives AB %.0f IW %.0f", synced.ab, synced.iw);
+    check(synced.block_active && synced.ab == 700 && synced.imax == 300,
+          "a synchronized block at m = 10 gives AB %.0f IMAX %.0f", synced.ab, synced.imax);
   }
 
   // clean bit edges after periods 1, 3 and 8 of the first block, which takes B or D by magnitude at m = 9
@@ -1063,12 +1201,13 @@ void test_weak_blocks() {
           "a noisy edge after period 2 gives LF %.0f", state.lf);
   }
 
-  // a bit edge at m = 0, 7 or 13: M = AB = 20,000 wherever it falls, so no window is weak
+  // a bit edge at m = 0, 7 or 13: M = AB = 20,000 wherever it falls, so no window is weak; the second
+  // block is kept as the earlier half
   {
     const int edges[3] = {0, 7, 13};
-    const int32_t sums[3] = {-20000, -6000, 6000};
-    const int32_t high[3] = {0, 7000, 13000};
-    const int32_t low[3] = {-20000, -6000, 0};
+    const int32_t sums[3] = {-10000, -10000, -4000};
+    const int32_t high[3] = {0, 0, 3000};
+    const int32_t low[3] = {-10000, -10000, -4000};
     // |IB| taken by the blocks: B = -10,000 twice; D = 6,000 against B = 4,000, then B = -10,000;
     // B = 10,000, then D = 6,000 against B = -4,000 (14 and 13 bits)
     const int32_t first[3] = {10000, 6000, 10000};
@@ -1081,34 +1220,36 @@ void test_weak_blocks() {
       const int64_t u_first = first[k] == 10000 ? u_of(10000, 6) : u_of(6000, 7);
       const int64_t u_second = second[k] == 10000 ? u_of(10000, 6) : u_of(6000, 7);
       const int64_t expected = filtered(filtered(locked, u_first, 2), u_second, 2);
-      check(state.iw == sums[k] && state.imax == high[k] && state.imin == low[k],
-            "a bit edge at m = %.0f gives IW %.0f IMAX %.0f", edges[k], state.iw, state.imax);
-      check(state.ab == 20000 && state.lf == expected && result.phase_lock && !state.bad,
+      check(state.ibp == sums[k] && state.maxp == high[k] && state.minp == low[k] && state.abp == 10000,
+            "a bit edge at m = %.0f keeps IBP %.0f MAXP %.0f", edges[k], state.ibp, state.maxp);
+      check(state.ab == 10000 && state.lf == expected && result.phase_lock && !state.bad,
             "a bit edge at m = %.0f gives LF %.0f, expected %.0f", edges[k], state.lf, expected);
     }
   }
 
   // one prompt of -2,000 in a bit of 1,000: judged alone, the block of m = 10 to 19 would be weak with the
   // prompt at m = 14 (M = 7,000 against AB = 11,000) and not with it at m = 10 (M = AB = 11,000); the window
-  // has IW = IMAX = M = 17,000 and AB = 21,000 for either place, so it is not weak, and both blocks keep B
+  // has IW = M = 17,000 against 21,000 for either place, so it is not weak, and both blocks keep B
   // (10,000 and 7,000, as D = -3,000 is smaller)
   {
     const int places[2] = {14, 10};
+    const int32_t lowest[2] = {0, -2000};
     const int64_t expected = filtered(filtered(locked, u_of(10000, 6), 2), u_of(7000, 7), 2);
-    for (const int place : places) {
+    for (int k = 0; k < 2; ++k) {
       std::vector<int> values(20, 1000);
-      values[place] = -2000;
+      values[places[k]] = -2000;
       Model::LoopState state = channel(true, false);
       const Result result = block(state, 0, in_phase(values));
-      check(state.iw == 17000 && state.imax == 17000 && state.imin == 0 && state.ab == 21000 && state.ib == 7000 &&
-                state.lf == expected && result.phase_lock && !state.bad,
-            "one prompt of the other sign at m = %.0f gives LF %.0f, expected %.0f", place, state.lf, expected);
+      check(state.imax == 7000 && state.imin == lowest[k] && state.ab == 11000 && state.ib == 7000 &&
+                state.ibp == 7000 && state.abp == 11000 && state.lf == expected && result.phase_lock && !state.bad,
+            "one prompt of the other sign at m = %.0f gives LF %.0f, expected %.0f", places[k], state.lf, expected);
     }
   }
 
-  // noise-like signs over the window: S = 700, 400, 900, 0, 200, 600, 0, 800, 700, 400, then 0, 600, 400,
-  // -100, 200, -500, -400, 0, -300, -100, so IW = -100, IMAX = 900, IMIN = -500, M = max(1,800 + 100,
-  // -100 + 1,000) = 1,900 and 3 M = 5,700 is below 2 AB = 17,000
+  // noise-like signs: S = 700, 400, 900, 0, 200, 600, 0, 800, 700, 400, then -400, 200, 0, -500, -200,
+  // -900, -800, -400, -700, -500; the first block is judged with the empty earlier half of the seed and is
+  // weak (M = 1,400 against AB = 4,800), and the window has IW = -100, M = max(2 x 900 + 100, -100 + 2 x 500)
+  // = 1,900 against ABP + AB = 8,500, so it is weak as well
   const std::vector<Prompt> noise = in_phase({700, -300, 500, -900, 200, 400, -600, 800, -100, -300,
                                               -400, 600, -200, -500, 300, -700, 100, 400, -300, 200});
   // the blocks keep B = (400, 0) with IH = 200 and D = (0, 0), and B = (-500, 0) with IH = -200 and
@@ -1118,16 +1259,16 @@ void test_weak_blocks() {
     Model::LoopState state = channel(true, false);
     const std::vector<Prompt> head(noise.begin(), noise.begin() + 10);
     block(state, 0, head);
-    // judged alone, this block would be weak with M = 1,400 against AB = 4,800
-    check(state.ib == 400 && state.ab == 4800 && state.lf == filtered(locked, u_noise_first, 2) && state.ok &&
-              !state.bad,
-          "the close at m = 9 runs no weak test, LF %.0f", state.lf);
+    check(state.ib == 400 && state.ab == 4800 && state.lf == 1 << 22 && !state.ok && state.bad,
+          "the first close after the seed judges its block alone, LF %.0f", state.lf);
     const std::vector<Prompt> tail(noise.begin() + 10, noise.end());
     const Result result = block(state, 10, tail);
-    check(state.iw == -100 && state.imax == 900 && state.imin == -500 && state.ab == 8500,
-          "noise window IW %.0f IMAX %.0f IMIN %.0f", state.iw, state.imax, state.imin);
-    check(state.lf == 1 << 22 && state.bad && !result.phase_lock && state.loss_count == 1,
-          "a window of noise-like signs gives LF %.0f", state.lf);
+    check(state.ibp == -500 && state.imax == 200 && state.imin == -900 && state.ab == 3700 && state.abp == 3700 &&
+              state.maxp == 200 && state.minp == -900,
+          "noise block IBP %.0f IMAX %.0f IMIN %.0f", state.ibp, state.imax, state.imin);
+    // bad from m = 9 on
+    check(state.lf == 1 << 22 && state.bad && !result.phase_lock && state.loss_count == 11,
+          "a window of noise-like signs gives LF %.0f and loss count %.0f", state.lf, state.loss_count);
   }
 
   // the same window in pull-in is filtered
@@ -1135,8 +1276,8 @@ void test_weak_blocks() {
     Model::LoopState state = channel(false, false);
     block(state, 0, noise);
     const int64_t expected = filtered(filtered(locked, u_noise_first, 2), u_noise_second, 2);
-    check(state.ib == -500 && state.lf == expected && !state.bad, "a weak window in pull-in is filtered, LF %.0f",
-          state.lf);
+    check(state.ib == -500 && state.lf == expected && !state.bad && state.ibp == -500 && state.abp == 3700,
+          "a weak window in pull-in is filtered, LF %.0f", state.lf);
   }
 
   // a half-turned first block: B = (3,000, 0), IH = 2,000, QH = 2,500, so D = (1,000, 5,000) is taken
@@ -1149,25 +1290,26 @@ void test_weak_blocks() {
     const int64_t u = std::abs(vectoring(1000 << 7, 5000 << 7).angle);
     check(std::fabs(u - std::atan2(5.0, 1.0) / (2 * kPi) * 65536.0) <= 8.0, "u of (1, 5) is %.0f", u);
     check(state.ib == 1000 && state.qb == 5000 && state.ab == 4000 && state.imax == 3500 && state.imin == 0 &&
-              state.lf == filtered(locked, u, 2) && !state.bad,
+              state.ibp == 3000 && state.lf == filtered(locked, u, 2) && !state.bad,
           "a half-turned block gives LF %.0f", state.lf);
   }
 
-  // a bit edge at m = 15: the second block has B = 0 and takes D = (10,000, 0), 14 bits, and the window
-  // has IW = 10,000, IMAX = 15,000 and M = AB = 20,000
+  // a bit edge at m = 15: the second block sums B = 0 and takes D = (10,000, 0), 14 bits, while IBP keeps
+  // the sum; the window has IW = 10,000, a largest prefix of 15,000 and M = AB = 20,000
   {
     Model::LoopState state = channel(true, false);
     std::vector<int> values;
     for (int m = 0; m < 20; ++m) values.push_back(m < 15 ? 1000 : -1000);
     block(state, 0, in_phase(values));
     const int64_t u = u_of(10000, 6);
-    check(u <= 8 && state.ib == 10000 && state.iw == 10000 && state.imax == 15000 &&
+    check(u <= 8 && state.ib == 10000 && state.ibp == 0 && state.maxp == 5000 && state.minp == 0 &&
               state.lf == filtered(filtered(locked, u, 2), u, 2) && state.ok,
           "a bit change after the fifth period of the second block gives LF %.0f", state.lf);
   }
 
-  // S = 1,000 to 6,000, 5,250, 4,500, 5,250, 6,000 twice over: IW = IMAX = M = 12,000 and AB = 18,000, so
-  // 3 M = 2 AB and the window is filtered; both blocks keep B = 6,000 against D = 4,000, 13 bits
+  // S = 1,000 to 6,000, 5,250, 4,500, 5,250, 6,000 in each block: a block alone and the window of two both
+  // have 3 M = 2 AB (6,000 against 9,000 and 12,000 against 18,000), so every close is filtered; both blocks
+  // keep B = 6,000 against D = 4,000, 13 bits
   {
     const std::vector<int> half = {1000, 1000, 1000, 1000, 1000, 1000, -750, -750, 750, 750};
     std::vector<int> values = half;
@@ -1176,43 +1318,140 @@ void test_weak_blocks() {
     block(state, 0, in_phase(values));
     const int64_t u = u_of(6000, 7);
     const int64_t tie = filtered(filtered(locked, u, 2), u, 2);
-    check(state.iw == 12000 && state.ab == 18000 && state.imax == 12000 && state.imin == 0 && state.lf == tie,
+    check(state.ibp == 6000 && state.abp == 9000 && state.maxp == 6000 && state.minp == 0 && state.lf == tie,
           "a window at 3 M = 2 AB gives LF %.0f, expected %.0f", state.lf, tie);
 
-    // -751 and 751 in the second half keep S between 10,499 and 12,000, so AB = 18,002 makes it weak
+    // -751 and 751 in the second block keep S between 4,499 and 6,000, so ABP + AB = 18,002 makes it weak
     values[16] = -751;
     values[18] = 751;
     block(state, 0, in_phase(values));
-    check(state.iw == 12000 && state.ab == 18002 && state.imax == 12000 && state.lf == 1 << 22,
+    check(state.ibp == 6000 && state.abp == 9002 && state.maxp == 6000 && state.lf == 1 << 22,
           "a window just past 3 M = 2 AB gives LF %.0f", state.lf);
   }
 
-  // 20 prompts at the 18-bit extremes: IW, AB, IMAX and IMIN reach 2,621,420 or 2,621,440, past 21 bits, and
-  // 3 M of up to 7,864,320 is compared with 2 AB without wrap; the blocks of 1,310,710 and -1,310,720 have
-  // 21 bits and are shifted down by one
+  // one bit edge before each period of the window, in a window whose correct M gives 3 M = 2 AB exactly
+  // (x = 1,000 with four prompts of -800: M = 12,800, AB = 19,200) or one past it (-801: 12,799 against
+  // 19,201); the negatives avoid the periods on either side of the edge and three lie in the second block,
+  // which alone would be weak; windows run from m = 0 to 19 and from m = 10 to 9
+  {
+    int construction = 0, differ = 0, weak_ends = 0, kept = 0, cases = 0;
+    for (const int first : {0, 10}) {
+      for (const int extra : {0, 1}) {
+        for (int edge = 0; edge < 20; ++edge) {
+          std::vector<int> x(20, 1000);
+          x[edge == 3 || edge == 4 ? 6 : 3] = -800;
+          int offset = 0;
+          auto near_edge = [&](int place) { return place == edge || place == edge - 1; };
+          while (near_edge(11 + offset) || near_edge(14 + offset) || near_edge(17 + offset)) ++offset;
+          for (int k = 0; k < 3; ++k) x[11 + offset + 3 * k] = -800;
+          x[17 + offset] -= extra;
+          std::vector<Prompt> window;
+          for (int j = 0; j < 20; ++j) window.push_back({j < edge ? x[j] : -x[j], 0});
+          const std::vector<Prompt> second(window.begin() + 10, window.end());
+          std::vector<Prompt> alone(10, Prompt{0, 0});
+          alone.insert(alone.end(), second.begin(), second.end());
+          construction += hand_most(window) != 12800 - extra || hand_magnitudes(window) != 19200 + extra ||
+                          !hand_weak(alone);
+
+          Model::LoopState state = channel(true, false);
+          const std::vector<HandClose> hand = hand_presync(locked, first, window);
+          const std::vector<HandClose> model = model_closes(state, first, window);
+          differ += differing(model, hand) != 0;
+          weak_ends += hand.back().weak;
+
+          // the last close keeps the second block as summed with its own prefix extremes
+          int64_t sum = 0, most = 0, least = 0, magnitudes = 0;
+          for (const Prompt& prompt : second) {
+            sum += prompt.ip;
+            most = std::max(most, sum);
+            least = std::min(least, sum);
+            magnitudes += std::abs(prompt.ip);
+          }
+          kept += state.ibp == sum && state.maxp == most && state.minp == least && state.abp == magnitudes;
+          ++cases;
+        }
+      }
+    }
+    check(construction == 0, "%.0f edge windows off 3 M = 2 AB or with a second block that passes alone",
+          construction);
+    check(differ == 0, "%.0f of %.0f edge windows differ from the hand closes", differ, cases);
+    check(weak_ends == 40, "%.0f edge windows weak at their last close, 40 expected", weak_ends);
+    check(kept == cases, "%.0f of %.0f edge windows keep the second block as the earlier half", kept, cases);
+  }
+
+  // noise-like prompts whose window of the first two blocks passes and whose overlapped window of the last
+  // two is weak; the last block alone would pass, so the closes must carry the block before them
+  {
+    const std::vector<Prompt> blocks = in_phase({-350, -100, -600, -350, -500, -650, 900,  850, 950, 900,
+                                                 550,  -300, 400,  1000, -50,  -200, -750, 900, -450, 850,
+                                                 450,  700,  -700, 1000, 100,  800,  500,  650, -1000, -50});
+    std::vector<Prompt> last(10, Prompt{0, 0});
+    last.insert(last.end(), blocks.begin() + 20, blocks.end());
+    for (const int first : {0, 10}) {
+      Model::LoopState state = channel(true, false);
+      const std::vector<HandClose> hand = hand_presync(locked, first, blocks);
+      const std::vector<HandClose> model = model_closes(state, first, blocks);
+      check(hand.size() == 3 && !hand[0].weak && !hand[1].weak && hand[2].weak && !hand_weak(last),
+            "noise blocks from m = %.0f not weak only on the overlapped window", first);
+      check(differing(model, hand) == 0 && state.bad && state.loss_count == 1,
+            "noise blocks from m = %.0f: %.0f closes differ, LF %.0f at the end", first, differing(model, hand),
+            state.lf);
+    }
+  }
+
+  // 10 prompts at the largest correlator sum (6 x 16,369) and at the 18-bit extremes, then as many of the
+  // other sign: IMAX, IMIN, IBP, MAXP, MINP and ABP hold 10 of them, and the window with its edge at the
+  // block boundary keeps M = AB (1,964,280, or 2,621,430 with 3 M of 7,864,290) without wrap
+  {
+    const int levels[2][2] = {{98214, -98214}, {131071, -131072}};
+    for (const auto& level : levels) {
+      std::vector<Prompt> prompts(10, Prompt{level[0], 0});
+      prompts.insert(prompts.end(), 10, Prompt{level[1], 0});
+      Model::LoopState state = channel(true, false);
+      const std::vector<Prompt> head(prompts.begin(), prompts.begin() + 10);
+      block(state, 0, head);
+      const int32_t up = 10 * level[0], down = 10 * level[1];
+      check(state.imax == up && state.imin == 0 && state.ibp == up && state.maxp == up && state.minp == 0 &&
+                state.abp == static_cast<uint32_t>(up),
+            "10 prompts of %.0f give IMAX %.0f ABP %.0f", level[0], state.imax, state.abp);
+      Model::LoopState fresh = channel(true, false);
+      const std::vector<HandClose> model = model_closes(fresh, 0, prompts);
+      const std::vector<HandClose> hand = hand_presync(locked, 0, prompts);
+      check(fresh.imax == 0 && fresh.imin == down && fresh.ibp == down && fresh.maxp == 0 && fresh.minp == down &&
+                fresh.abp == static_cast<uint32_t>(-down),
+            "10 prompts of %.0f give IMIN %.0f ABP %.0f", level[1], fresh.imin, fresh.abp);
+      check(differing(model, hand) == 0 && !hand.back().weak && !fresh.bad && hand_most(prompts) == up - down,
+            "a full-scale edge at the block boundary: %.0f closes differ, LF %.0f", differing(model, hand), fresh.lf);
+    }
+  }
+
+  // 20 prompts at the 18-bit extremes of one sign: the blocks of 1,310,710 and -1,310,720 have 21 bits and
+  // are shifted down by one
   {
     Model::LoopState high = channel(true, false);
     block(high, 0, in_phase(std::vector<int>(20, 131071)));
     const int64_t u_high = u_of(1310710, -1);
-    check(high.iw == 2621420 && high.ab == 2621420 && high.imax == 2621420 && high.imin == 0,
-          "full-scale window IW %.0f AB %.0f IMAX %.0f", high.iw, high.ab, high.imax);
+    check(high.ibp == 1310710 && high.abp == 1310710 && high.maxp == 1310710 && high.minp == 0,
+          "full-scale blocks IBP %.0f ABP %.0f MAXP %.0f", high.ibp, high.abp, high.maxp);
     check(high.lf == filtered(filtered(locked, u_high, 2), u_high, 2) && !high.bad,
           "a full-scale positive window gives LF %.0f", high.lf);
 
     Model::LoopState low = channel(true, false);
     block(low, 0, in_phase(std::vector<int>(20, -131072)));
     const int64_t u_low = u_of(1310720, -1);
-    check(low.iw == -2621440 && low.ab == 2621440 && low.imax == 0 && low.imin == -2621440,
-          "full-scale window IW %.0f AB %.0f IMIN %.0f", low.iw, low.ab, low.imin);
+    check(low.ibp == -1310720 && low.abp == 1310720 && low.maxp == 0 && low.minp == -1310720,
+          "full-scale blocks IBP %.0f ABP %.0f MINP %.0f", low.ibp, low.abp, low.minp);
     check(low.lf == filtered(filtered(locked, u_low, 2), u_low, 2) && !low.bad,
           "a full-scale negative window gives LF %.0f", low.lf);
 
-    // alternating extremes: S = 131,071 - k and -(k + 1), IW = -10, M = 262,152 against AB = 2,621,430
+    // alternating extremes: each block has S = 131,071 - k and -(k + 1), IB = -5 and AB = 1,310,715, and the
+    // window IW = -10 and M = 262,152
     std::vector<int> alternating;
     for (int m = 0; m < 20; ++m) alternating.push_back(m % 2 ? -131072 : 131071);
     Model::LoopState noisy = channel(true, false);
     block(noisy, 0, in_phase(alternating));
-    check(noisy.iw == -10 && noisy.ab == 2621430 && noisy.imax == 131071 && noisy.imin == -10 && noisy.lf == 1 << 22,
+    check(noisy.ibp == -5 && noisy.abp == 1310715 && noisy.maxp == 131071 && noisy.minp == -5 &&
+              noisy.lf == 1 << 22 && hand_most(in_phase(alternating)) == 262152,
           "an alternating full-scale window gives LF %.0f", noisy.lf);
   }
 
@@ -1230,9 +1469,8 @@ void test_weak_blocks() {
     return state;
   };
 
-  // the dump at m = 9 that synchronizes closes its block without a weak test: bin 9 reaches 3 against a
-  // second of 1, B = (500, 0) and D = (-500, 0) tie, so B stays, 9 bits; judged alone, the block would be
-  // weak with M = 2,100 against AB = 4,100
+  // the dump at m = 9 that synchronizes closes and judges its block first: bin 9 reaches 3 against a second
+  // of 1, and with the empty earlier half of the seed M = 2,100 against AB = 4,100 is weak
   {
     const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0002FFFF);
     Model::LoopState state = syncing_channel({9, 2, 15, 1});
@@ -1244,31 +1482,35 @@ void test_weak_blocks() {
       early = early || (m < 9 && result.bit_sync);
     }
     check(!early && result.bit_sync && result.bit_position == 9 && !state.block_active && state.imax == 1300 &&
-              state.ab == 4100 && state.lf == filtered(locked, u_of(500, 11), 2) && !state.bad && result.phase_lock,
-          "the synchronizing dump at m = 9 filters its block, LF %.0f", state.lf);
+              state.ab == 4100 && state.abp == 4100 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
+          "the synchronizing dump at m = 9 judges its block, LF %.0f", state.lf);
   }
 
-  // the noise window synchronized at m = 12, where -200 follows 600 and bin 12 reaches 4 against a second of
-  // 1: the block of m = 10 to 19 is dropped, IW stops at 400 and m = 19 closes nothing
+  // 10 prompts of 1,000 from m = 10, then the noise prompts synchronized at m = 12, where -200 follows 600 and
+  // bin 12 reaches 4 against a second of 1: the window at m = 9 passes (M = 11,400 against 14,800), the block
+  // of m = 10 to 19 is dropped and m = 19 closes nothing, though its window would be weak
   {
     const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0003FFFF);
     Model::LoopState state = syncing_channel({12, 3, 5, 1});
+    for (int m = 10; m < 20; ++m) loop_step(state, syncing, m, 1000, 0);
     Result result{};
     bool early = false;
     for (int m = 0; m < 20; ++m) {
       result = loop_step(state, syncing, m, noise[m].ip, 0);
       early = early || (m < 12 && result.bit_sync);
       if (m == 12)
-        check(result.bit_sync && result.bit_position == 12 && !state.block_active && state.iw == 400,
-              "sync at m = 12 drops the block, IW %.0f", state.iw);
+        check(result.bit_sync && result.bit_position == 12 && !state.block_active && state.ib == 0 &&
+                  state.imax == 200 && state.imin == -400,
+              "sync at m = 12 drops the block, IB %.0f IMAX %.0f", state.ib, state.imax);
     }
-    const int64_t expected = filtered(locked, u_noise_first, 2);
-    check(!early && state.synced && !state.block_active && state.iw == 400 && state.imax == 900 && state.imin == 0 &&
+    const int64_t expected = filtered(filtered(locked, u_of(10000, 6), 2), u_noise_first, 2);
+    check(!early && state.synced && !state.block_active && state.ibp == 400 && state.abp == 4800 &&
               state.lf == expected && !state.bad && result.phase_lock,
           "a window that straddles the sync is not judged, LF %.0f, expected %.0f", state.lf, expected);
   }
 
-  // the same window synchronized at m = 19, where 200 follows -300: the window is closed first and is weak
+  // the noise prompts synchronized at m = 19, where 200 follows -300: the block is closed first and its
+  // window is weak
   {
     const Model::LoopConfig syncing = quiet_loop(kLockCfgReset, 0x0003FFFF);
     Model::LoopState state = syncing_channel({19, 3, 5, 1});
@@ -1278,12 +1520,13 @@ void test_weak_blocks() {
       result = loop_step(state, syncing, m, noise[m].ip, 0);
       early = early || (m < 19 && result.bit_sync);
     }
-    check(!early && result.bit_sync && result.bit_position == 19 && !state.block_active && state.iw == -100 &&
-              state.ab == 8500 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
+    check(!early && result.bit_sync && result.bit_position == 19 && !state.block_active && state.ibp == -500 &&
+              state.abp == 3700 && state.lf == 1 << 22 && state.bad && !result.phase_lock,
           "the synchronizing dump at m = 19 closes a weak window, LF %.0f", state.lf);
   }
 
-  // without data bits IH and QH sum |IP| and |QP| over m = 0 to 19, never the block's sums
+  // without data bits IH and QH sum |IP| and |QP| over the halves m = 0 to 9 and 10 to 19, never the block's
+  // sums, and m = 9 and 19 keep them as IHP and QHP
   {
     Model::LoopState state = channel(false, true);
     bool sums = true;
@@ -1292,71 +1535,93 @@ void test_weak_blocks() {
       loop_step(state, config, m, sign * (100 + m), -sign * (10 + m));
       if (m == 0) sums = sums && state.ih == 100 && state.qh == 10;
       if (m == 4) sums = sums && state.ih == 510 && state.qh == 60 && state.ib == 104;
-      if (m == 9) sums = sums && state.ih == 1045 && state.qh == 145;
-      if (m == 10) sums = sums && state.ih == 1155 && state.qh == 165;
-      if (m == 12) sums = sums && state.ih == 1378 && state.qh == 208;
+      if (m == 8) sums = sums && state.ihp == 0 && state.qhp == 0;
+      if (m == 9) sums = sums && state.ih == 1045 && state.qh == 145 && state.ihp == 1045 && state.qhp == 145;
+      if (m == 10) sums = sums && state.ih == 110 && state.qh == 20 && state.ihp == 1045;
+      if (m == 12) sums = sums && state.ih == 333 && state.qh == 63;
     }
-    check(sums, "window sums run across m = 10, IH %.0f QH %.0f at m = 19", state.ih, state.qh);
-    const int32_t ih = state.ih, qh = state.qh;
+    check(sums, "half sums restart at m = 10, IH %.0f QH %.0f at m = 19", state.ih, state.qh);
+    const int32_t ih = state.ih, qh = state.qh, ihp = state.ihp, qhp = state.qhp;
     loop_step(state, config, 0, -50, 7);
-    check(ih == 2190 && qh == 390 && state.ih == 50 && state.qh == 7,
-          "window sums IH %.0f QH %.0f at m = 19, IH %.0f after m = 0", ih, qh, state.ih);
+    check(ih == 1145 && qh == 245 && ihp == 1145 && qhp == 245 && state.ih == 50 && state.qh == 7 &&
+              state.ihp == 1145,
+          "half sums IH %.0f QH %.0f at m = 19, IH %.0f after m = 0", ih, qh, state.ih);
   }
 
-  // (1,000, 700) with data bit changes to m = 9, then (800, 500): IH = 10,000 and QH = 7,000 at m = 9 are
-  // not judged, and IH = 18,000 against QH = 12,000 at m = 19 is exactly 2/3 and is filtered
+  // (1,000, 600) with data bit changes to m = 9, then (800, 600): the first half alone passes (10,000
+  // against 6,000) and the window of both halves, IH = 18,000 against QH = 12,000, is exactly 2/3 and is
+  // filtered, though the second half alone would be weak
   auto signed_prompt = [](int m, int ip, int qp) { return m % 2 ? Prompt{-ip, -qp} : Prompt{ip, qp}; };
-  const int64_t u_head = std::abs(vectoring(1000 << 10, 700 << 10).angle);
-  const int64_t u_tail = std::abs(vectoring(800 << 10, 500 << 10).angle);
-  const int64_t u_tilted = std::abs(vectoring(800 << 10, 501 << 10).angle);
+  const int64_t u_head = std::abs(vectoring(1000 << 10, 600 << 10).angle);
+  const int64_t u_tail = std::abs(vectoring(800 << 10, 600 << 10).angle);
+  const int64_t u_tilted = std::abs(vectoring(800 << 10, 601 << 10).angle);
   {
     Model::LoopState state = channel(true, true);
     int64_t expected = locked;
     Result result{};
     for (int m = 0; m < 10; ++m) {
-      const Prompt prompt = signed_prompt(m, 1000, 700);
+      const Prompt prompt = signed_prompt(m, 1000, 600);
       result = loop_step(state, config, m, prompt.ip, prompt.qp);
       expected = filtered(expected, u_head, 5);
     }
-    check(state.ih == 10000 && state.qh == 7000 && state.lf == expected && !state.bad && result.phase_lock,
-          "no weak test at m = 9, LF %.0f expected %.0f", state.lf, expected);
+    check(state.ih == 10000 && state.qh == 6000 && state.lf == expected && !state.bad && result.phase_lock,
+          "a first half that passes gives LF %.0f expected %.0f", state.lf, expected);
 
     for (int m = 10; m < 20; ++m) {
-      const Prompt prompt = signed_prompt(m, 800, 500);
+      const Prompt prompt = signed_prompt(m, 800, 600);
       result = loop_step(state, config, m, prompt.ip, prompt.qp);
       expected = filtered(expected, u_tail, 5);
     }
-    check(state.ih == 18000 && state.qh == 12000 && state.lf == expected && !state.bad && result.phase_lock &&
+    check(state.ih == 8000 && state.qh == 6000 && state.lf == expected && !state.bad && result.phase_lock &&
               state.loss_count == 0,
           "a window at exactly 2/3 gives LF %.0f expected %.0f", state.lf, expected);
   }
 
-  // the same window with (800, 501) at m = 13 has QH = 12,001 and is weak at m = 19 in track only
+  // the same window with (800, 601) at m = 13 has QHP + QH = 12,001 and is weak at m = 19 in track only
   {
     std::vector<Prompt> window;
     for (int m = 0; m < 20; ++m)
-      window.push_back(m < 10 ? signed_prompt(m, 1000, 700) : signed_prompt(m, 800, m == 13 ? 501 : 500));
+      window.push_back(m < 10 ? signed_prompt(m, 1000, 600) : signed_prompt(m, 800, m == 13 ? 601 : 600));
     int64_t expected = locked;
     for (int m = 0; m < 20; ++m) expected = filtered(expected, m < 10 ? u_head : m == 13 ? u_tilted : u_tail, 5);
 
     Model::LoopState state = channel(true, true);
     const Result result = block(state, 0, window);
-    check(state.ih == 18000 && state.qh == 12001 && state.lf == 1 << 22 && state.bad && !result.phase_lock &&
+    check(state.ihp == 8000 && state.qhp == 6001 && state.lf == 1 << 22 && state.bad && !result.phase_lock &&
               state.loss_count == 1,
           "a window just below 2/3 gives LF %.0f and loss count %.0f", state.lf, state.loss_count);
 
     Model::LoopState pulling = channel(false, true);
     block(pulling, 0, window);
-    check(pulling.ih == 18000 && pulling.qh == 12001 && pulling.lf == expected && !pulling.bad,
+    check(pulling.ihp == 8000 && pulling.qhp == 6001 && pulling.lf == expected && !pulling.bad,
           "a weak window in pull-in is filtered, LF %.0f expected %.0f", pulling.lf, expected);
   }
 
-  // 20 prompts with IP = -131,072: IH = 2,621,440 and QH up to as much need 22 bits, and 2 IH = 5,242,880 is
-  // compared with 3 QH without wrap, so QP = 0 is not weak; QP of 87,381 gives 3 QH = 5,242,860 just below
-  // 2 IH and 87,382 gives 5,242,920
+  // halves of (1,000, 100), (300, 250) and (500, 300) from m = 0: the windows at m = 9 and 19 pass, and the
+  // window at the second m = 9 (8,000 against 5,500) is weak because of its earlier half, though that last
+  // half alone passes (5,000 against 3,000); the same from m = 10 closes at m = 19, 9 and 19
+  {
+    std::vector<Prompt> halves;
+    const Prompt levels[3] = {{1000, 100}, {300, 250}, {500, 300}};
+    for (int k = 0; k < 30; ++k) halves.push_back(signed_prompt(k, levels[k / 10].ip, levels[k / 10].qp));
+    for (const int first : {0, 10}) {
+      Model::LoopState state = channel(true, true);
+      const std::vector<HandClose> hand = hand_plain(locked, first, halves);
+      const std::vector<HandClose> model = model_closes(state, first, halves);
+      check(hand.size() == 3 && !hand[0].weak && !hand[1].weak && hand[2].weak,
+            "no-bits halves from m = %.0f weak only at the last close", first);
+      check(differing(model, hand) == 0 && state.ihp == 5000 && state.qhp == 3000 && state.bad,
+            "no-bits halves from m = %.0f: %.0f closes differ, LF %.0f at the end", first, differing(model, hand),
+            state.lf);
+    }
+  }
+
+  // 20 prompts with IP = -131,072: IHP + IH = 2,621,440 and QHP + QH up to as much need 22 bits, and
+  // 5,242,880 is compared with 3 (QHP + QH) without wrap, so QP = 0 is not weak; QP of 87,381 gives
+  // 5,242,860 just below and 87,382 gives 5,242,920; each half alone decides as its window does
   {
     const int quadrature[4] = {0, 87381, 87382, -131072};
-    const int32_t sums[4] = {0, 1747620, 1747640, 2621440};
+    const int32_t sums[4] = {0, 873810, 873820, 1310720};
     const bool weak[4] = {false, false, true, true};
     for (int k = 0; k < 4; ++k) {
       const int64_t u = std::abs(vectoring(int64_t{131072} << 2, -int64_t{quadrature[k]} << 2).angle);
@@ -1366,9 +1631,66 @@ void test_weak_blocks() {
 
       Model::LoopState state = channel(true, true);
       block(state, 0, std::vector<Prompt>(20, Prompt{-131072, quadrature[k]}));
-      check(state.ih == 2621440 && state.qh == sums[k] && state.lf == expected && state.bad == weak[k],
+      check(state.ih == 1310720 && state.ihp == 1310720 && state.qh == sums[k] && state.qhp == sums[k] &&
+                state.lf == expected && state.bad == weak[k],
             "a full-scale window with QP = %.0f gives IH %.0f and LF %.0f", quadrature[k], state.ih, state.lf);
     }
+  }
+}
+
+// the average phase error of pull-in and its single step into W on the first dump in track
+void test_phase_average() {
+  struct Case {
+    uint32_t pll_pull_in, pll_track;
+    int ip, qp;
+  };
+  // KS = 32,768 - 9,984 with the reset gains; -20,480 with a track K1 above the pull-in one, for a positive
+  // and a negative theta
+  const Case cases[3] = {{kPllPullInReset, kPllTrackReset, 1000, 350},
+                         {0x30001000, 0x08006000, 1000, 300},
+                         {0x30001000, 0x08006000, -1000, 420}};
+  for (const Case& c : cases) {
+    // no data bits, so every dump closes a block; ok from the first dump and LOCK_TIME 40
+    const Model::LoopConfig config{kIfStepReset, c.pll_pull_in, c.pll_track, 0, 0, 0x0002FFFF, 0xFFFF0028,
+                                   0x0000FFFF, 10};
+    const int64_t k1_pull = c.pll_pull_in & 0xffff, k2_pull = c.pll_pull_in >> 16;
+    const int64_t k1_track = c.pll_track & 0xffff, k2_track = c.pll_track >> 16;
+    const int64_t step = k1_pull - k1_track;
+    const int64_t theta = hand_angle(c.ip, c.qp);
+
+    Model::LoopState state;
+    Model::loop_seed(state, 0, true);
+    int64_t average = 0, at_switch = 0, switched = -1, transfer = 0, later = 0;
+    int wrong_w = 0, wrong_average = 0, wrong_carrier = 0;
+    for (int k = 0; k < 44; ++k) {
+      const bool track = state.track;
+      const int64_t before = state.w;
+      const Result result = loop_step(state, config, k % 20, c.ip, c.qp);
+
+      // theta is constant, so W moves by K2 theta and, on track dumps, KS times A before the dump
+      const int64_t moved = state.w - before - (track ? k2_track : k2_pull) * theta;
+      if (track && average != 0) {
+        at_switch = average;
+        transfer = moved;
+      }
+      if (track && average == 0) later += moved != 0;
+      wrong_w += moved != (track ? step * average * 256 : 0);
+      const uint32_t carrier = kIfStepReset + static_cast<uint32_t>(state.w >> 24) +
+                               static_cast<uint32_t>(floor_shift((track ? k1_track : k1_pull) * theta, 16));
+      wrong_carrier += result.carrier != carrier;
+
+      average = track ? 0 : average + floor_shift(theta - average, 5);
+      wrong_average += state.average != average;
+      if (!track && result.track) switched = k;
+    }
+
+    // A after 40 dumps of pull-in, within one unit per dump of theta (1 - (31/32)^40)
+    const double settled = theta * (1.0 - std::pow(31.0 / 32.0, 40));
+    check(switched == 39 && wrong_average == 0 && std::fabs(at_switch - settled) <= 40.0,
+          "A %.0f at the switch against %.1f of theta", at_switch, settled);
+    check(wrong_w == 0 && wrong_carrier == 0 && transfer == step * at_switch * 256 && at_switch != 0 && later == 0,
+          "W steps %.0f and carriers %.0f off, %.0f later track dumps move W by KS A", wrong_w, wrong_carrier, later);
+    check((transfer > 0) == ((step > 0) == (theta > 0)), "the transfer %.0f has the sign of KS theta", transfer);
   }
 }
 
@@ -1613,6 +1935,7 @@ int main() {
   test_hits();
   test_lock_blocks();
   test_weak_blocks();
+  test_phase_average();
   test_lock_filter();
   test_fll_pair();
   test_cn0();
