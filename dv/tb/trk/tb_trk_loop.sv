@@ -150,6 +150,35 @@ module tb_trk_loop;
   int ch_removal_delay[CH];
   int ch_removal[CH];
 
+  // directed stimulus
+  localparam integer CASE_WINDOW = 0;
+  localparam integer CASE_STRONG_FIRST = 1;
+  localparam integer CASE_STRONG_LAST = 2;
+  localparam integer FULL_SCALE = 6 * 16369;
+  localparam integer NEAR_MARGIN = 32768;
+  localparam integer SEARCH_FLIPS = 16;
+  localparam longint DIRECTED_LIMIT = 2000000;
+
+  bit ch_directed[CH];
+  int ch_case[CH];
+  int ch_bit_phase[CH];
+  int ch_pull_i[CH];
+  int ch_pull_q[CH];
+  int ch_dump_limit[CH];
+  bit ch_model_track[CH];
+  bit ch_model_sync[CH];
+  int ch_plan_ip[CH][10];
+  int ch_plan_qp[CH][10];
+  int ch_recent_ip[CH][20];
+  int ch_recent_qp[CH][20];
+  int ch_windows[CH];
+  real ch_average[CH];
+  bit ch_switched[CH];
+  bit ch_tested[CH];
+  bit ch_planned_weak[CH];
+  longint ch_margin[CH];
+  int ch_position[CH];
+
   // results in flight, a ring per channel
   logic [RES_W-1:0] expect_word[CH][RING];
   longint expect_take[CH][RING];
@@ -189,6 +218,22 @@ module tb_trk_loop;
   int realistic_percent = 70;
   real rate_sigma = 0.005;
   real phase_spread = 2.0 * PI;
+
+  // directed phase counts
+  int directed_dumps = 0;
+  int directed_losses = 0;
+  int weak_at_9[2] = '{0, 0};
+  int weak_at_19[2] = '{0, 0};
+  int pass_at_9[2] = '{0, 0};
+  int pass_at_19[2] = '{0, 0};
+  int search_misses = 0;
+  longint widest_margin = 0;
+  bit edge_weak[20];
+  bit edge_pass[20];
+  bit exact_pass[2];
+  bit exact_weak[2];
+  int transfers = 0;
+  int transfers_negative = 0;
 
   longint unsigned rng_state;
   string out_dir = ".";
@@ -285,7 +330,9 @@ module tb_trk_loop;
     real sigma;
     int sums[6];
     ch_made[c]++;
-    if (ch_realistic[c]) begin
+    if (ch_directed[c]) begin
+      directed_sums(c, sums);
+    end else if (ch_realistic[c]) begin
       // the signal goes and only noise stays
       if (ch_made[c] == ch_removal[c]) begin
         ch_noise[c] = ch_amplitude[c] * (0.05 + 0.3 * uniform());
@@ -540,6 +587,7 @@ module tb_trk_loop;
           end
           expect_head[c] = (slot + 1) % RING;
           expect_count[c]--;
+          if (ch_directed[c]) directed_result(c, expected);
           if (expected[RES_TRACK_BIT]) tracks_seen++;
           // a removal counts its dumps from the first result in track
           if (expected[RES_TRACK_BIT] && ch_removal[c] < 0 && ch_removal_delay[c] > 0 &&
@@ -582,7 +630,8 @@ module tb_trk_loop;
           if (stopping_all) begin
             stop_channel(c);
           end else if (dumping && cycle >= ch_next_dump[c] && expect_count[c] == 0) begin
-            if (activity && random_range(0, 999) < stop_permille) stop_channel(c);
+            if (ch_directed[c] && ch_made[c] >= ch_dump_limit[c]) stop_channel(c);
+            else if (activity && random_range(0, 999) < stop_permille) stop_channel(c);
             else issue_dump(c);
           end
         end
@@ -700,6 +749,376 @@ module tb_trk_loop;
           "burst of twelve dumps took %0d cycles, %0d results missing", cycle - issued, pending));
   endtask
 
+  // directed windows and switches to track
+  function automatic int bit_sign(int c, int period);
+    return (((period + 20 - ch_bit_phase[c]) / 20) % 2 == 0) ? 1 : -1;
+  endfunction
+
+  function automatic int prompt_level(int sign, bit largest);
+    if (!largest) return sign * FULL_SCALE;
+    return sign > 0 ? 131071 : -131072;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // 2 sum |IP| - 3 M over the 20 periods, positive when the window is weak
+  function automatic longint window_margin(int values[20]);
+    longint total = 0;
+    longint prefix = 0;
+    longint high = 0;
+    longint low = 0;
+    longint most;
+    foreach (values[i]) begin
+      total += magnitude(values[i]);
+      prefix += values[i];
+      if (prefix > high) high = prefix;
+      if (prefix < low) low = prefix;
+    end
+    most = (2 * high - prefix > prefix - 2 * low) ? 2 * high - prefix : prefix - 2 * low;
+    return 2 * total - 3 * most;
+  endfunction
+
+  // 3 sum |QP| - 2 sum |IP| over the 20 periods, positive when the window is weak
+  function automatic longint half_margin(int in_phase[20], int quadrature[20]);
+    longint total_i = 0;
+    longint total_q = 0;
+    foreach (in_phase[i]) begin
+      total_i += magnitude(in_phase[i]);
+      total_q += magnitude(quadrature[i]);
+    end
+    return 3 * total_q - 2 * total_i;
+  endfunction
+
+  function automatic void plan_pull_in(int c, int period);
+    int sign;
+    for (int i = 0; i < 10; i++) begin
+      sign = ch_case[c] == CASE_WINDOW ? bit_sign(c, period + i) : 1;
+      ch_plan_ip[c][i] = sign * ch_pull_i[c];
+      ch_plan_qp[c][i] = sign * ch_pull_q[c];
+    end
+  endfunction
+
+  // The block is searched that puts the window it closes just on the weak or the passing side.
+  // Up to four periods are flipped against the data bit signs, because a window with one sign
+  // change always passes by a third of its sum.
+  function automatic void plan_window(int c, int period, bit weak_goal);
+    int base[10];
+    int values[20];
+    int flips[SEARCH_FLIPS];
+    longint flip_margin[SEARCH_FLIPS];
+    int kept = 0;
+    longint margin;
+    longint best_margin = 0;
+    bit found = 1'b0;
+    bit fallback = 1'b0;
+    longint fallback_margin = 0;
+    int best[10];
+    int fallback_block[10];
+    longint block_sum;
+    longint half_sum;
+    int sign;
+    int slot;
+
+    for (int i = 0; i < 10; i++) begin
+      base[i] = bit_sign(c, period + i);
+      values[i] = ch_recent_ip[c][10+i];
+    end
+
+    // flip sets nearest the test
+    for (int flip = 0; flip < 1024; flip++) begin
+      if ($countones(10'(flip)) > 4) continue;
+      for (int i = 0; i < 10; i++) values[10+i] = prompt_level(flip[i] ? -base[i] : base[i], 1'b0);
+      margin = magnitude(window_margin(values));
+      slot = kept < SEARCH_FLIPS ? kept : SEARCH_FLIPS;
+      while (slot > 0 && flip_margin[slot-1] > margin) begin
+        if (slot < SEARCH_FLIPS) begin
+          flips[slot] = flips[slot-1];
+          flip_margin[slot] = flip_margin[slot-1];
+        end
+        slot--;
+      end
+      if (slot < SEARCH_FLIPS) begin
+        flips[slot] = flip;
+        flip_margin[slot] = margin;
+        if (kept < SEARCH_FLIPS) kept++;
+      end
+    end
+
+    // both levels on those sets
+    for (int k = 0; k < kept; k++) begin
+      for (int level = 0; level < 1024; level++) begin
+        block_sum = 0;
+        half_sum  = 0;
+        for (int i = 0; i < 10; i++) begin
+          sign = flips[k][i] ? -base[i] : base[i];
+          values[10+i] = prompt_level(sign, level[i]);
+          block_sum += values[10+i];
+          if (i == 4) half_sum = block_sum;
+        end
+        // the block phase needs a sum well away from zero
+        if (magnitude(block_sum) < FULL_SCALE && magnitude(2 * half_sum - block_sum) < FULL_SCALE)
+          continue;
+        margin = window_margin(values);
+        if (weak_goal ? margin > 0 && (!found || margin < best_margin) :
+            margin <= 0 && (!found || margin > best_margin)) begin
+          found = 1'b1;
+          best_margin = margin;
+          for (int i = 0; i < 10; i++) best[i] = values[10+i];
+        end
+        if (!fallback || magnitude(margin) < magnitude(fallback_margin)) begin
+          fallback = 1'b1;
+          fallback_margin = margin;
+          for (int i = 0; i < 10; i++) fallback_block[i] = values[10+i];
+        end
+      end
+    end
+
+    if (!found) begin
+      search_misses++;
+      best = fallback_block;
+    end
+    for (int i = 0; i < 10; i++) begin
+      ch_plan_ip[c][i] = best[i];
+      ch_plan_qp[c][i] = best[i] >>> 4;
+    end
+  endfunction
+
+  // A half without data bits is solved so that its window lands exactly at target from the
+  // test. One level is nudged by a unit or two to make the sum divisible.
+  function automatic void plan_half(int c, int period, bit strong_half, int target);
+    longint previous_i = 0;
+    longint previous_q = 0;
+    longint total_i;
+    longint total_q;
+    longint needed;
+    int fixed[10];
+    int solved[10];
+    int limit;
+
+    for (int i = 10; i < 20; i++) begin
+      previous_i += magnitude(ch_recent_ip[c][i]);
+      previous_q += magnitude(ch_recent_qp[c][i]);
+    end
+    for (int i = 0; i < 10; i++) fixed[i] = strong_half ? 1200 + 150 * i : 14000 + 1100 * i;
+
+    for (int nudge = 0; nudge < 3; nudge++) begin
+      total_i = 0;
+      total_q = 0;
+      for (int i = 0; i < 10; i++) begin
+        if (strong_half) total_q += fixed[i];
+        else total_i += fixed[i];
+      end
+      needed = strong_half ? 3 * (previous_q + total_q) - 2 * previous_i - target :
+          target + 2 * (previous_i + total_i) - 3 * previous_q;
+      if (needed % (strong_half ? 2 : 3) == 0) break;
+      fixed[9]++;
+    end
+    needed = needed / (strong_half ? 2 : 3);
+    limit  = strong_half ? 20000 : 0;
+    if (needed > 10 * 131071 || needed < 10 * limit) begin
+      search_misses++;
+      needed = needed > 10 * 131071 ? 10 * 131071 : 10 * limit;
+    end
+    for (int i = 0; i < 10; i++) solved[i] = int'(needed / 10) + (i < needed % 10 ? 1 : 0);
+
+    for (int i = 0; i < 10; i++) begin
+      ch_plan_ip[c][i] = ((((period + i) / 3) % 2) ? -1 : 1) * (strong_half ? solved[i] : fixed[i]);
+      ch_plan_qp[c][i] = ((((period + i) / 2) % 2) ? -1 : 1) * (strong_half ? fixed[i] : solved[i]);
+    end
+  endfunction
+
+  function automatic void plan_block(int c, int period);
+    int pattern_window[6] = '{1, 0, 0, 1, 0, 0};
+    int pattern_half[8] = '{1, 0, 0, 1, 2, -1, -1, 2};
+    int k;
+    if (!ch_model_track[c]) begin
+      plan_pull_in(c, period);
+      return;
+    end
+    k = ch_windows[c]++;
+    if (ch_case[c] == CASE_WINDOW) begin
+      // two cycles of the pattern, then two weak windows in a row, which lose the channel
+      plan_window(c, period, k < 12 ? pattern_window[k%6] == 1 : 1'b1);
+    end else begin
+      plan_half(c, period, ((period % 20) == 0) == (ch_case[c] == CASE_STRONG_FIRST),
+                pattern_half[k%8]);
+    end
+  endfunction
+
+  function automatic void directed_sums(int c, output int sums[6]);
+    int period;
+    int m;
+    int ip;
+    int qp;
+    int ks;
+    real theta;
+
+    period = ch_made[c] - 1;
+    m = ch_ms[c];
+    if (m % 10 == 0) plan_block(c, period);
+    ip = ch_plan_ip[c][m%10];
+    qp = ch_plan_qp[c][m%10];
+    for (int i = 0; i < 19; i++) begin
+      ch_recent_ip[c][i] = ch_recent_ip[c][i+1];
+      ch_recent_qp[c][i] = ch_recent_qp[c][i+1];
+    end
+    ch_recent_ip[c][19] = ip;
+    ch_recent_qp[c][19] = qp;
+
+    // the window that this dump tests, as the testbench finds it
+    ch_tested[c] = ch_model_track[c] && m % 10 == 9 && !ch_model_sync[c];
+    if (ch_tested[c]) begin
+      ch_margin[c] = ch_case[c] == CASE_WINDOW ? window_margin(ch_recent_ip[c]) :
+          half_margin(ch_recent_ip[c], ch_recent_qp[c]);
+      ch_planned_weak[c] = ch_margin[c] > 0;
+      ch_position[c] = (ch_bit_phase[c] - (period - 19) % 20 + 20) % 20;
+    end
+
+    // pull-in phase average, and its transfer on the first dump in track
+    theta = ip == 0 ? (qp < 0 ? -16384.0 : 16384.0) : $atan(real'(qp) / real'(ip)) * 65536.0 / (2.0 * PI);
+    ks = int'(pll_pull_in[15:0]) - int'(pll_track[15:0]);
+    if (!ch_model_track[c]) begin
+      ch_average[c] += (theta - ch_average[c]) / 32.0;
+    end else if (!ch_switched[c]) begin
+      ch_switched[c] = 1'b1;
+      if (ks != 0 && (ch_average[c] > 1024.0 || ch_average[c] < -1024.0)) begin
+        transfers++;
+        if (ks < 0) transfers_negative++;
+      end
+    end
+
+    sums[0] = ip / 2 + ip / 16;
+    sums[1] = qp / 2;
+    sums[2] = ip;
+    sums[3] = qp;
+    sums[4] = ip / 2 - ip / 16;
+    sums[5] = qp / 2;
+  endfunction
+
+  // The lock thresholds of the directed phase sit at 255 and the lock shift at 0, so that a block
+  // closing in track clears PHASE_LOCK exactly when it is weak.
+  function automatic void directed_result(int c, logic [RES_W-1:0] word);
+    bit weak_seen;
+    int bits;
+    directed_dumps++;
+    if (ch_tested[c]) begin
+      weak_seen = !word[RES_LOCK_BIT];
+      bits = ch_case[c] == CASE_WINDOW ? 1 : 0;
+      check(weak_seen == ch_planned_weak[c], $sformatf(
+            "channel %0d: the model finds the window closing at m = %0d %s, the testbench %s (margin %0d)",
+            c, (ch_ms[c] + 19) % 20, weak_seen ? "weak" : "passing",
+            ch_planned_weak[c] ? "weak" : "passing", ch_margin[c]));
+      if ((ch_ms[c] + 19) % 20 == 9) begin
+        if (weak_seen) weak_at_9[bits]++;
+        else pass_at_9[bits]++;
+      end else begin
+        if (weak_seen) weak_at_19[bits]++;
+        else pass_at_19[bits]++;
+      end
+      if (bits == 1 && magnitude(ch_margin[c]) <= NEAR_MARGIN) begin
+        if (weak_seen) edge_weak[ch_position[c]] = 1'b1;
+        else edge_pass[ch_position[c]] = 1'b1;
+        if (magnitude(ch_margin[c]) > widest_margin) widest_margin = magnitude(ch_margin[c]);
+      end
+      if (bits == 0 && ch_margin[c] == 0) exact_pass[(ch_ms[c] + 19) % 20 == 9] = 1'b1;
+      if (bits == 0 && ch_margin[c] == 1) exact_weak[(ch_ms[c] + 19) % 20 == 9] = 1'b1;
+      ch_tested[c] = 1'b0;
+    end
+    ch_model_track[c] = word[RES_TRACK_BIT];
+    ch_model_sync[c]  = word[RES_SYNC_BIT];
+    if (word[RES_LOSS_BIT]) directed_losses++;
+  endfunction
+
+  task automatic directed_start(int c, int part);
+    int pull_q[12] = '{131071, -131071, 98214, -98214, 60000, -60000, 20000, -20000, 5000, -5000,
+                       131071, -131071};
+    ch_generation[c] = (ch_generation[c] + 1) % 16;
+    ch_directed[c] = 1'b1;
+    ch_realistic[c] = 1'b0;
+    ch_case[c] = c < 10 ? CASE_WINDOW : c == 10 ? CASE_STRONG_FIRST : CASE_STRONG_LAST;
+    ch_no_bits[c] = ch_case[c] != CASE_WINDOW;
+    ch_bit_phase[c] = c < 10 ? c + 10 * part : 0;
+    ch_pull_i[c] = c < 2 ? 20000 : (part == 1 && c < 4) ? 131071 : FULL_SCALE;
+    ch_pull_q[c] = part == 0 ? pull_q[c] : -pull_q[c];
+    ch_dump_limit[c] = 260;
+    ch_ms[c] = 0;
+    ch_made[c] = 0;
+    ch_removal[c] = -1;
+    ch_removal_delay[c] = -1;
+    ch_windows[c] = 0;
+    ch_average[c] = 0.0;
+    ch_switched[c] = 1'b0;
+    ch_tested[c] = 1'b0;
+    ch_model_track[c] = 1'b0;
+    ch_model_sync[c] = 1'b0;
+    for (int i = 0; i < 20; i++) begin
+      ch_recent_ip[c][i] = 0;
+      ch_recent_qp[c][i] = 0;
+    end
+    doppler_next[c*STEP_W+:STEP_W] = STEP_W'(TRK_DOPPLER_STEP_250HZ * (c - 6));
+    no_bits_next[c] = ch_no_bits[c];
+    ch_state[c] = CH_STATE_STARTING;
+    request(c, REQ_START);
+  endtask
+
+  // Part 0 sets the track K1 above the pull-in K1 and part 1 keeps the reset gains. Every channel
+  // holds a steady phase in pull-in, so that a large average moves into W at the switch.
+  task automatic directed_phase();
+    longint unsigned rng_base;
+    int gap_base;
+    longint waited;
+    int errors_before;
+    errors_before = errors;
+    rng_base = rng_state;
+    gap_base = gap_max;
+    gap_max  = 40;
+    activity = 1'b0;
+    for (int part = 0; part < 2; part++) begin
+      if_step = TRK_IF_STEP_RESET;
+      pll_pull_in = part == 0 ? {16'h0800, 16'h0400} : PLL_PULL_IN_RESET;
+      pll_track = part == 0 ? {16'h0400, 16'hffff} : PLL_TRACK_RESET;
+      fll_gain = FLL_GAIN_RESET;
+      dll_gain = DLL_GAIN_RESET;
+      lock_cfg = {8'd0, 4'd0, 4'd0, 8'd255, 8'd255};
+      lock_time = {16'd11, part == 0 ? 16'd51 : 16'd47};
+      pull_in_cfg = {8'd0, 8'd255, 16'd3000};
+      cn0_cfg = CN0_CFG_RESET;
+      for (int c = 0; c < CH; c++) directed_start(c, part);
+      waited = 0;
+      do begin
+        tick();
+        waited++;
+      end while (any_channel_busy() && waited < DIRECTED_LIMIT);
+      check(!any_channel_busy(), "directed channels still running");
+      stop_all();
+    end
+    for (int c = 0; c < CH; c++) ch_directed[c] = 1'b0;
+    gap_max   = gap_base;
+    rng_state = rng_base;
+
+    $display(
+        "tb_trk_loop: directed phase %0d dumps, weak dumps at m = 9 %0d with data bits and %0d without, at m = 19 %0d and %0d, %0d losses, %0d transfers to W (%0d with KS < 0), %0d errors",
+        directed_dumps, weak_at_9[1], weak_at_9[0], weak_at_19[1], weak_at_19[0], directed_losses,
+        transfers, transfers_negative, errors - errors_before);
+    $display(
+        "tb_trk_loop: directed windows passing at m = 9 %0d and %0d, at m = 19 %0d and %0d, widest near margin %0d, %0d searches missed",
+        pass_at_9[1], pass_at_9[0], pass_at_19[1], pass_at_19[0], widest_margin, search_misses);
+    for (int p = 0; p < 20; p++)
+      check(edge_weak[p] && edge_pass[p], $sformatf(
+            "directed phase: no weak and passing window within %0d with the bit edge at %0d",
+            NEAR_MARGIN, p));
+    check(weak_at_9[0] > 0 && weak_at_9[1] > 0 && weak_at_19[0] > 0 && weak_at_19[1] > 0 &&
+              pass_at_9[0] > 0 && pass_at_9[1] > 0 && pass_at_19[0] > 0 && pass_at_19[1] > 0,
+          "directed phase: a weak or passing window was not reached at m = 9 or m = 19");
+    check(exact_pass[0] && exact_pass[1] && exact_weak[0] && exact_weak[1],
+          "directed phase: a window without data bits was not met exactly at m = 9 and m = 19");
+    check(transfers_negative > 0 && transfers > transfers_negative,
+          "directed phase: no switch to track carried a pull-in average under both gain settings");
+    check(directed_losses > 0, "directed phase: no channel was lost");
+  endtask
+
   // watchdog
   initial begin
     longint limit;
@@ -810,6 +1229,8 @@ module tb_trk_loop;
     cn0_cfg[3:0] = 4'd0;
     for (int b = 0; b < 256; b++) burst();
     stop_all();
+
+    directed_phase();
 
     // the RAM sleeps once every channel is idle
     waited = 0;
