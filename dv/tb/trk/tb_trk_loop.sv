@@ -176,6 +176,7 @@ module tb_trk_loop;
   bit ch_switched[CH];
   bit ch_tested[CH];
   bit ch_planned_weak[CH];
+  bit ch_narrow[CH];
   longint ch_margin[CH];
   int ch_position[CH];
 
@@ -227,6 +228,7 @@ module tb_trk_loop;
   int pass_at_9[2] = '{0, 0};
   int pass_at_19[2] = '{0, 0};
   int search_misses = 0;
+  int narrow_pass = 0;
   longint widest_margin = 0;
   bit edge_weak[20];
   bit edge_pass[20];
@@ -780,6 +782,40 @@ module tb_trk_loop;
     return 2 * total - 3 * most;
   endfunction
 
+  // the same with the prefix extremes cut to 20 bits, to find windows that tell their width
+  function automatic longint narrow_margin(int values[20]);
+    longint total = 0;
+    longint kept_sum = 0;
+    longint kept_high = 0;
+    longint kept_low = 0;
+    longint block_sum = 0;
+    longint high = 0;
+    longint low = 0;
+    longint window;
+    longint most;
+    for (int i = 0; i < 10; i++) begin
+      total += magnitude(values[i]);
+      kept_sum += values[i];
+      if (kept_sum > kept_high) kept_high = kept_sum;
+      if (kept_sum < kept_low) kept_low = kept_sum;
+    end
+    for (int i = 10; i < 20; i++) begin
+      total += magnitude(values[i]);
+      block_sum += values[i];
+      if (block_sum > high) high = block_sum;
+      if (block_sum < low) low = block_sum;
+    end
+    window = kept_sum + block_sum;
+    high = kept_sum + high % (1 << 20);
+    low = kept_sum - (-low) % (1 << 20);
+    kept_high = kept_high % (1 << 20);
+    kept_low = -((-kept_low) % (1 << 20));
+    if (kept_high > high) high = kept_high;
+    if (kept_low < low) low = kept_low;
+    most = (2 * high - window > window - 2 * low) ? 2 * high - window : window - 2 * low;
+    return 2 * total - 3 * most;
+  endfunction
+
   // 3 sum |QP| - 2 sum |IP| over the 20 periods, positive when the window is weak
   function automatic longint half_margin(int in_phase[20], int quadrature[20]);
     longint total_i = 0;
@@ -803,7 +839,7 @@ module tb_trk_loop;
   // The block is searched that puts the window it closes just on the weak or the passing side.
   // Up to four periods are flipped against the data bit signs, because a window with one sign
   // change always passes by a third of its sum.
-  function automatic void plan_window(int c, int period, bit weak_goal);
+  function automatic void plan_window(int c, int period, bit weak_goal, bit clean);
     int base[10];
     int values[20];
     int flips[SEARCH_FLIPS];
@@ -812,6 +848,9 @@ module tb_trk_loop;
     longint margin;
     longint best_margin = 0;
     bit found = 1'b0;
+    bit found_narrow = 1'b0;
+    longint narrow_best = 0;
+    int narrow_block[10];
     bit fallback = 1'b0;
     longint fallback_margin = 0;
     int best[10];
@@ -846,6 +885,16 @@ module tb_trk_loop;
       end
     end
 
+    // A clean block at the largest level with the bit edge after its ninth period holds a prefix
+    // over 20 bits, which the next window then keeps in MAXP or MINP.
+    if (clean && base[8] != base[9]) begin
+      for (int i = 0; i < 10; i++) begin
+        ch_plan_ip[c][i] = prompt_level(base[i], 1'b1);
+        ch_plan_qp[c][i] = ch_plan_ip[c][i] >>> 4;
+      end
+      return;
+    end
+
     // both levels on those sets
     for (int k = 0; k < kept; k++) begin
       for (int level = 0; level < 1024; level++) begin
@@ -867,6 +916,13 @@ module tb_trk_loop;
           best_margin = margin;
           for (int i = 0; i < 10; i++) best[i] = values[10+i];
         end
+        if ((weak_goal ? margin > 0 : margin <= 0) &&
+            magnitude(margin) <= NEAR_MARGIN && (!found_narrow || magnitude(margin) < narrow_best) &&
+            (narrow_margin(values) > 0) != (margin > 0)) begin
+          found_narrow = 1'b1;
+          narrow_best = magnitude(margin);
+          for (int i = 0; i < 10; i++) narrow_block[i] = values[10+i];
+        end
         if (!fallback || magnitude(margin) < magnitude(fallback_margin)) begin
           fallback = 1'b1;
           fallback_margin = margin;
@@ -875,7 +931,9 @@ module tb_trk_loop;
       end
     end
 
-    if (!found) begin
+    if (found_narrow) begin
+      best = narrow_block;
+    end else if (!found) begin
       search_misses++;
       best = fallback_block;
     end
@@ -940,7 +998,7 @@ module tb_trk_loop;
     k = ch_windows[c]++;
     if (ch_case[c] == CASE_WINDOW) begin
       // two cycles of the pattern, then two weak windows in a row, which lose the channel
-      plan_window(c, period, k < 12 ? pattern_window[k%6] == 1 : 1'b1);
+      plan_window(c, period, k < 12 ? pattern_window[k%6] == 1 : 1'b1, k == 4 || k == 5);
     end else begin
       plan_half(c, period, ((period % 20) == 0) == (ch_case[c] == CASE_STRONG_FIRST),
                 pattern_half[k%8]);
@@ -973,6 +1031,7 @@ module tb_trk_loop;
       ch_margin[c] = ch_case[c] == CASE_WINDOW ? window_margin(ch_recent_ip[c]) :
           half_margin(ch_recent_ip[c], ch_recent_qp[c]);
       ch_planned_weak[c] = ch_margin[c] > 0;
+      ch_narrow[c] = ch_case[c] == CASE_WINDOW && (narrow_margin(ch_recent_ip[c]) > 0) != ch_planned_weak[c];
       ch_position[c] = (ch_bit_phase[c] - (period - 19) % 20 + 20) % 20;
     end
 
@@ -1022,6 +1081,7 @@ module tb_trk_loop;
         else edge_pass[ch_position[c]] = 1'b1;
         if (magnitude(ch_margin[c]) > widest_margin) widest_margin = magnitude(ch_margin[c]);
       end
+      if (ch_narrow[c] && !weak_seen) narrow_pass++;
       if (bits == 0 && ch_margin[c] == 0) exact_pass[(ch_ms[c] + 19) % 20 == 9] = 1'b1;
       if (bits == 0 && ch_margin[c] == 1) exact_weak[(ch_ms[c] + 19) % 20 == 9] = 1'b1;
       ch_tested[c] = 1'b0;
@@ -1103,8 +1163,9 @@ module tb_trk_loop;
         directed_dumps, weak_at_9[1], weak_at_9[0], weak_at_19[1], weak_at_19[0], directed_losses,
         transfers, transfers_negative, errors - errors_before);
     $display(
-        "tb_trk_loop: directed windows passing at m = 9 %0d and %0d, at m = 19 %0d and %0d, widest near margin %0d, %0d searches missed",
-        pass_at_9[1], pass_at_9[0], pass_at_19[1], pass_at_19[0], widest_margin, search_misses);
+        "tb_trk_loop: directed windows passing at m = 9 %0d and %0d, at m = 19 %0d and %0d, widest near margin %0d, %0d passing on a 21-bit extreme, %0d searches missed",
+        pass_at_9[1], pass_at_9[0], pass_at_19[1], pass_at_19[0], widest_margin, narrow_pass,
+        search_misses);
     for (int p = 0; p < 20; p++)
       check(edge_weak[p] && edge_pass[p], $sformatf(
             "directed phase: no weak and passing window within %0d with the bit edge at %0d",
@@ -1116,6 +1177,7 @@ module tb_trk_loop;
           "directed phase: a window without data bits was not met exactly at m = 9 and m = 19");
     check(transfers_negative > 0 && transfers > transfers_negative,
           "directed phase: no switch to track carried a pull-in average under both gain settings");
+    check(narrow_pass > 0, "directed phase: no passing window depends on the top bit of a prefix extreme");
     check(directed_losses > 0, "directed phase: no channel was lost");
   endtask
 
