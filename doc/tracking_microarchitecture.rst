@@ -315,7 +315,7 @@ The configuration inputs are read directly in every step, since the registers re
 State RAM
 ~~~~~~~~~
 
-The loop state of a channel is 640 bits, held as ten 64-bit words in one ``sacq_ram_sp`` of 128 words by 64 bits, which maps to one macro. Words 0 to 7 of channel ``c`` are at address ``8 c + w``, word 8 is at ``96 + c`` and word 9 at ``112 + c``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 640-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
+The loop state of a channel is 768 bits, held as twelve 64-bit words in one ``sacq_ram_sp`` of 256 words by 64 bits, which maps to one macro. Word ``w`` of channel ``c`` is at address ``16 c + w``. The engine reads and writes the RAM through ``sacq_ram_access``, so a read returns its word three cycles after the access. The engine keeps the state of the channel in service in one 768-bit register, whose bit ``64 w + b`` is bit ``b`` of word ``w``.
 
 .. list-table::
    :header-rows: 1
@@ -339,7 +339,7 @@ The loop state of a channel is 640 bits, held as ten 64-bit words in one ``sacq_
    * - [159:155], [167:160], [175:168]
      - ``best`` (also ``BIT_POSITION`` once synchronized), ``best_count``, ``second``
    * - [198:176]
-     - ``IW`` before bit sync, ``bit_sum`` after it
+     - ``IW`` and ``IBP`` before bit sync, ``bit_sum`` after it
    * - [214:199]
      - ``bit_index``
    * - [237:215], [260:238], [283:261], [306:284], [329:307]
@@ -348,21 +348,27 @@ The loop state of a channel is 640 bits, held as ten 64-bit words in one ``sacq_
      - ``S1``, ``S2``, ``cn0_count``, ``CN0``
    * - [443:422], [465:444]
      - ``IMAX``, ``-IMIN``
-   * - [479:466]
+   * - [487:466], [509:488]
+     - ``MAXP``, ``-MINP``
+   * - [532:510], [555:533], [578:556]
+     - ``ABP``, ``IHP``, ``QHP``
+   * - [594:579]
+     - ``A``
+   * - [607:595]
      - Spare, cleared by the seed
-   * - [639:480]
-     - Histogram, bin ``m`` at ``480 + 8 m``
+   * - [767:608]
+     - Histogram, bin ``m`` at ``608 + 8 m``
 
-Two pairs of fields share their bits, because the state fills the ten words. ``IW`` and ``bit_sum`` share bits [198:176], because ``IW`` is read and written only on dumps that find the channel not synchronized and ``bit_sum`` only on dumps that find it synchronized, and the first synchronized dump with ``m = BIT_POSITION`` loads ``bit_sum`` before any dump reads it, so the ``IW`` left in the bits is never read. On the block step of a synchronized dump the lock unit writes the field back unchanged. ``lock_count`` and ``loss_count`` share bits [147:132], because ``lock_count`` is used only in pull-in and ``loss_count`` only in track, each stays 0 in the other mode and both return to 0 at the switch to track, so one counter gives the same results. Neither count can be read in a register or a result.
+Two pairs of fields share their bits, because the state fills the twelve words. ``IW`` and ``bit_sum`` share bits [198:176], because ``IW`` is read and written only on dumps that find the channel not synchronized and ``bit_sum`` only on dumps that find it synchronized, and the first synchronized dump with ``m = BIT_POSITION`` loads ``bit_sum`` before any dump reads it, so the ``IW`` left in the bits is never read. On the block step of a synchronized dump the lock unit writes the field back unchanged. ``lock_count`` and ``loss_count`` share bits [147:132], because ``lock_count`` is used only in pull-in and ``loss_count`` only in track, each stays 0 in the other mode and both return to 0 at the switch to track, so one counter gives the same results. Neither count can be read in a register or a result.
 
-A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` is never negative and ``IMIN`` never positive, so both are held as the specification's 22-bit magnitudes. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
+A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` and ``MAXP`` are never negative and ``IMIN`` and ``MINP`` never positive, so all four are held as the specification's 22-bit magnitudes. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
 The RAM is clocked by the engine's gated clock, so its wake-up shift register stops with that clock and can still show ``awake`` from before a sleep. A request that finds the engine idle after an idle cycle therefore waits for four clocked cycles of a low ``ram_sleep`` as well as for ``awake``. A request seen in the first idle cycle after a result or ``done`` is granted at once, because ``busy`` held the RAM awake until then.
 
 Dump sequence
 ~~~~~~~~~~~~~
 
-The reader fetches the ten words in the ten cycles after the take while the sequencer runs the phase discriminator, which needs only the dump. The frequency products wait for the last word, which has always arrived by then.
+The reader fetches the twelve words in the twelve cycles after the take while the sequencer runs the phase discriminator, which needs only the dump. The frequency products wait for the last word, which has always arrived by then.
 
 .. list-table::
    :header-rows: 1
@@ -401,10 +407,10 @@ The reader fetches the ten words in the ten cycles after the take while the sequ
      - 11
      - Only on the dump that makes an estimate: ``S1^2`` in three products, ``den``, both logarithms, ``r``, then the bias entry and ``CN0``
    * - Write, result
-     - 11
-     - Ten word writes, then ``res_valid``
+     - 13
+     - Twelve word writes, then ``res_valid``
 
-Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 121 cycles from its grant to its ``res_valid`` cycle, 137 when it closes a block, 132 when it makes an estimate and 148 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 146 cycles after ``take``. A start occupies 13 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 148 + 4 = 1,780 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,779 cycles, and its closing bursts, in which every channel has no data bits so that every dump closes a block, take 1,647 cycles each (``make test TESTS=trk_loop_unit``).
+Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 123 cycles from its grant to its ``res_valid`` cycle, 139 when it closes a block, 134 when it makes an estimate and 150 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 148 cycles after ``take``. A start occupies 15 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 150 + 4 = 1,804 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,803 cycles, and its closing bursts, in which every channel has no data bits so that every dump closes a block, take 1,671 cycles each (``make test TESTS=trk_loop_unit``).
 
 Power
 -----

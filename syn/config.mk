@@ -17,11 +17,11 @@ export SDC_FILE = $(SACQ_ROOT)/syn/$(sacq_sdc)
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # memory macros, one for each model of rtl/models
-# The tracking block's one macro holds the loop engine's state RAM of 128
+# The tracking block's one macro holds the loop engine's state RAM of 256
 # words by 64 bits.
 SACQ_MODELS := $(addprefix $(SACQ_ROOT)/,$(call sacq_list,$(SACQ_ROOT)/rtl/models/models.f))
 SACQ_ALL_MACROS := $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(SACQ_MODELS))
-SACQ_MACROS := $(if $(filter sacq_trk,$(SACQ_BUILD)),fakeram7_128x64,$(SACQ_ALL_MACROS))
+SACQ_MACROS := $(if $(filter sacq_trk,$(SACQ_BUILD)),fakeram_256x64,$(SACQ_ALL_MACROS))
 export ADDITIONAL_LEFS = $(foreach macro,$(SACQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SACQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fakeram.*

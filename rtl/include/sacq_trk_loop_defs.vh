@@ -36,6 +36,7 @@ localparam integer SHIFT_W = 5;
 localparam integer COUNTER_W = 16;
 localparam integer COUNT_CN0_W = CN0_LOG_MAX + 1;
 localparam integer PREFIX_W = 22;
+localparam integer AVERAGE_W = 16;
 
 // scaler inputs, block pair and prompt power
 localparam integer VALUE_W = 38;

@@ -94,11 +94,11 @@ module sacq_trk_loop_state (
 
   localparam integer CHANNEL_W = TRK_CHANNEL_W;
 
-  // state RAM: ten 64-bit words per channel, words 0 to 7 at {channel, word},
-  // word 8 at 96 + channel and word 9 at 112 + channel, in one 128 x 64 macro
-  localparam integer RAM_DEPTH = 128;
-  localparam integer RAM_ADDR_W = 7;
-  localparam integer WORDS = 10;
+  // state RAM: twelve 64-bit words per channel, word w of channel c at 16 c + w,
+  // in one 256 x 64 macro
+  localparam integer RAM_DEPTH = 256;
+  localparam integer RAM_ADDR_W = CHANNEL_W + WORD_W;
+  localparam integer WORDS = 12;
   localparam integer STATE_W = WORDS * RAM_WIDTH;
   localparam integer READ_LATENCY = 3;
   localparam integer LAST_WORD_INDEX = WORDS - 1;
@@ -134,12 +134,22 @@ module sacq_trk_loop_state (
   localparam integer CN0_LSB = CN0_COUNT_LSB + COUNT_CN0_W;
   localparam integer IMAX_LSB = CN0_LSB + CN0_W;
   localparam integer IMIN_LSB = IMAX_LSB + PREFIX_W;
-  // the histogram fills the top of the state, and the bits between IMIN and it are spare
+  localparam integer MAXP_LSB = IMIN_LSB + PREFIX_W;
+  localparam integer MINP_LSB = MAXP_LSB + PREFIX_W;
+  localparam integer ABP_LSB = MINP_LSB + PREFIX_W;
+  localparam integer IHP_LSB = ABP_LSB + BLOCK_SUM_W;
+  localparam integer QHP_LSB = IHP_LSB + BLOCK_SUM_W;
+  localparam integer AVERAGE_LSB = QHP_LSB + BLOCK_SUM_W;
+  localparam integer SPARE_LSB = AVERAGE_LSB + AVERAGE_W;
+  // the histogram fills the top of the state, and the bits between the average and it are spare
   localparam integer HIST_LSB = STATE_W - MS_PER_BIT * HIST_W;
 
-  // IW is used only before bit sync and bit_sum only after it, and the data
-  // bit step loads bit_sum before its first use, so the two share their bits
+  // IW and IBP are used only before bit sync and bit_sum only after it, and
+  // the data bit step loads bit_sum before its first use, so they share bits
   localparam integer IW_LSB = BIT_SUM_LSB;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam integer IBP_LSB = BIT_SUM_LSB;
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire fe_gclk;
   input wire fe_rst_n;
@@ -234,6 +244,13 @@ module sacq_trk_loop_state (
   input wire cn0_write;
   input wire [CN0_W-1:0] cn0_next;
 
+  // the fields must end below the histogram
+  generate
+    if (SPARE_LSB > HIST_LSB) begin : g_layout_overlap
+      sacq_trk_loop_state_overlap u_overlap ();
+    end
+  endgenerate
+
   reg [STATE_W-1:0] loop_reg;
 
   // field views
@@ -324,8 +341,7 @@ module sacq_trk_loop_state (
 
   // state RAM port
   wire [WORD_W-1:0] access_word = write_issue ? write_word : read_word_reg;
-  wire [RAM_ADDR_W-1:0] access_addr = access_word[3] ? {2'b11, access_word[0], channel} :
-      {channel[CHANNEL_W-1:0], access_word[2:0]};
+  wire [RAM_ADDR_W-1:0] access_addr = {channel, access_word};
   localparam integer WORDS_PAD = 1 << WORD_W;
   wire [WORDS_PAD*RAM_WIDTH-1:0] words_padded = {
     {((WORDS_PAD - WORDS) * RAM_WIDTH) {1'b0}}, loop_reg
