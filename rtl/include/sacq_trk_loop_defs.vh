@@ -37,6 +37,7 @@ localparam integer COUNTER_W = 16;
 localparam integer COUNT_CN0_W = CN0_LOG_MAX + 1;
 localparam integer PREFIX_W = 22;
 localparam integer AVERAGE_W = 16;
+localparam integer AVERAGE_SHIFT = 5;
 
 // scaler inputs, block pair and prompt power
 localparam integer VALUE_W = 38;
@@ -44,9 +45,10 @@ localparam integer PAIR_W = BLOCK_SUM_W + 2;
 localparam integer POWER_W = 35;
 
 // weak tests in track: a synchronized bit with WEAK_BIT_FACTOR |IB| < AB, the 20-period window
-// before bit sync with WEAK_BLOCK_FACTOR M < WEAK_BLOCK_MAGNITUDE_FACTOR AB and the 20-period
-// window without data bits with WEAK_WINDOW_IN_FACTOR IH < WEAK_WINDOW_QUAD_FACTOR QH.
-// Each factor must stay below 2^WEAK_FACTOR_W, the width the tests are sized for.
+// before bit sync with WEAK_BLOCK_FACTOR M < WEAK_BLOCK_MAGNITUDE_FACTOR (ABP + AB) and the
+// 20-period window without data bits with WEAK_WINDOW_IN_FACTOR (IHP + IH) <
+// WEAK_WINDOW_QUAD_FACTOR (QHP + QH). Each factor must stay below 2^WEAK_FACTOR_W, the width
+// the tests are sized for.
 localparam integer WEAK_FACTOR_W = 4;
 localparam integer WEAK_BIT_FACTOR = 2;
 localparam integer WEAK_BLOCK_FACTOR = 3;

@@ -136,9 +136,15 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] ih;
   wire [  BLOCK_SUM_W-1:0] qh;
   wire [  BLOCK_SUM_W-1:0] ab;
-  wire [  BLOCK_SUM_W-1:0] iw;
   wire [     PREFIX_W-1:0] imax;
   wire [     PREFIX_W-1:0] imin;
+  wire [  BLOCK_SUM_W-1:0] ibp;
+  wire [     PREFIX_W-1:0] maxp;
+  wire [     PREFIX_W-1:0] minp;
+  wire [  BLOCK_SUM_W-1:0] abp;
+  wire [  BLOCK_SUM_W-1:0] ihp;
+  wire [  BLOCK_SUM_W-1:0] qhp;
+  wire [    AVERAGE_W-1:0] average;
   wire [    COUNTER_W-1:0] pull;
   wire [    COUNTER_W-1:0] mode_count;
   wire                     track;
@@ -169,9 +175,12 @@ module sacq_trk_loop (
   wire [  BLOCK_SUM_W-1:0] ih_next;
   wire [  BLOCK_SUM_W-1:0] qh_next;
   wire [  BLOCK_SUM_W-1:0] ab_next;
-  wire [  BLOCK_SUM_W-1:0] iw_next;
   wire [     PREFIX_W-1:0] imax_next;
   wire [     PREFIX_W-1:0] imin_next;
+  wire                     prior_block_write;
+  wire                     prior_half_write;
+  wire                     average_write;
+  wire [    AVERAGE_W-1:0] average_next;
   wire                     lf_write;
   wire [LOCK_FILTER_W-1:0] lf_next;
   wire                     ok_next;
@@ -227,9 +236,15 @@ module sacq_trk_loop (
       .ih               (ih),
       .qh               (qh),
       .ab               (ab),
-      .iw               (iw),
       .imax             (imax),
       .imin             (imin),
+      .ibp              (ibp),
+      .maxp             (maxp),
+      .minp             (minp),
+      .abp              (abp),
+      .ihp              (ihp),
+      .qhp              (qhp),
+      .average          (average),
       .pull             (pull),
       .mode_count       (mode_count),
       .track            (track),
@@ -259,9 +274,12 @@ module sacq_trk_loop (
       .ih_next          (ih_next),
       .qh_next          (qh_next),
       .ab_next          (ab_next),
-      .iw_next          (iw_next),
       .imax_next        (imax_next),
       .imin_next        (imin_next),
+      .prior_block_write(prior_block_write),
+      .prior_half_write (prior_half_write),
+      .average_write    (average_write),
+      .average_next     (average_next),
       .lf_write         (lf_write),
       .lf_next          (lf_next),
       .ok_next          (ok_next),
@@ -366,30 +384,33 @@ module sacq_trk_loop (
   wire [STEP_W-1:0] code;
 
   sacq_trk_loop_filter u_filter (
-      .fe_gclk    (fe_gclk),
-      .state      (state),
-      .step       (step),
-      .if_step    (if_step),
-      .pll_pull_in(pll_pull_in),
-      .pll_track  (pll_track),
-      .fll_gain   (fll_gain),
-      .dll_gain   (dll_gain),
-      .track      (track),
-      .ok         (ok),
-      .theta      (theta),
-      .phi        (phi),
-      .d          (d),
-      .w          (w),
-      .sum        (sum),
-      .alu_issue  (filter_issue),
-      .alu_first  (filter_first),
-      .alu_shift  (filter_shift),
-      .alu_a      (filter_a),
-      .alu_b      (filter_b),
-      .w_write    (w_write),
-      .w_next     (w_next),
-      .carrier    (carrier),
-      .code       (code)
+      .fe_gclk      (fe_gclk),
+      .state        (state),
+      .step         (step),
+      .if_step      (if_step),
+      .pll_pull_in  (pll_pull_in),
+      .pll_track    (pll_track),
+      .fll_gain     (fll_gain),
+      .dll_gain     (dll_gain),
+      .track        (track),
+      .ok           (ok),
+      .theta        (theta),
+      .phi          (phi),
+      .d            (d),
+      .w            (w),
+      .average      (average),
+      .sum          (sum),
+      .alu_issue    (filter_issue),
+      .alu_first    (filter_first),
+      .alu_shift    (filter_shift),
+      .alu_a        (filter_a),
+      .alu_b        (filter_b),
+      .w_write      (w_write),
+      .w_next       (w_next),
+      .average_write(average_write),
+      .average_next (average_next),
+      .carrier      (carrier),
+      .code         (code)
   );
 
   wire lock_issue;
@@ -422,9 +443,14 @@ module sacq_trk_loop (
       .ih               (ih),
       .qh               (qh),
       .ab               (ab),
-      .iw               (iw),
       .imax             (imax),
       .imin             (imin),
+      .ibp              (ibp),
+      .maxp             (maxp),
+      .minp             (minp),
+      .abp              (abp),
+      .ihp              (ihp),
+      .qhp              (qhp),
       .synced           (synced),
       .no_bits          (no_bits),
       .best             (best),
@@ -444,10 +470,11 @@ module sacq_trk_loop (
       .ih_next          (ih_next),
       .qh_next          (qh_next),
       .ab_next          (ab_next),
-      .iw_next          (iw_next),
       .imax_next        (imax_next),
       .imin_next        (imin_next),
       .close            (close),
+      .prior_block_write(prior_block_write),
+      .prior_half_write (prior_half_write),
       .block_x          (block_x),
       .block_y          (block_y),
       .lf_write         (lf_write),

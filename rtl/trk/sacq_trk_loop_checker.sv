@@ -15,10 +15,13 @@ module sacq_trk_loop_checker (
     input wire [ 23:0] lf_next,
     input wire         ram_access,
     input wire         awake,
+    input wire [  4:0] ms,
     input wire         synced,
-    input wire         block_write,
-    input wire [ 22:0] iw,
-    input wire [ 22:0] iw_next,
+    input wire         no_bits,
+    input wire         prior_block_write,
+    input wire         prior_half_write,
+    input wire         average_write,
+    input wire [ 15:0] average_next,
     input wire         bit_sum_write,
     input wire         lock_write,
     input wire         track,
@@ -131,11 +134,32 @@ module sacq_trk_loop_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ram_access |-> awake)
   else $error("state RAM access while asleep");
 
-  // IW and bit_sum share their bits, so each is written only in its own mode
-  a_window_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) block_write && synced |-> iw_next == iw)
-  else $error("IW changed on a synchronized dump (%h to %h)", iw, iw_next);
+  // the earlier half of a window is kept only when a half closes
+  wire half_end = (ms == 5'd9 || ms == 5'd19);
 
+  a_previous_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prior_block_write |-> lf_write && !no_bits && !synced && half_end)
+  else $error("IBP, MAXP, MINP and ABP kept on a dump with m %0d, synced %0d, no bits %0d",
+              ms, synced, no_bits);
+
+  a_previous_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prior_half_write |-> lf_write && no_bits && half_end)
+  else $error("IHP and QHP kept on a dump with m %0d, no bits %0d", ms, no_bits);
+
+  // every close of a half keeps it
+  a_previous_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lf_write && !synced && half_end |-> prior_block_write || prior_half_write)
+  else $error("a closing half at m %0d was not kept", ms);
+
+  a_average_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    average_write && track |-> average_next == '0)
+  else $error("average phase error %h left by a dump in track", average_next);
+
+  // IBP and bit_sum share their bits, so each is written only in its own mode
   a_bit_sum_synced :
   assert property (@(posedge clk) disable iff (!rst_n) bit_sum_write |-> synced)
   else $error("bit_sum written before bit sync");
@@ -173,10 +197,13 @@ bind sacq_trk_loop sacq_trk_loop_checker u_loop_checker (
     .lf_next(lf_next),
     .ram_access(ram_access),
     .awake(awake),
+    .ms(ms_reg),
     .synced(synced),
-    .block_write(block_write),
-    .iw(iw),
-    .iw_next(iw_next),
+    .no_bits(no_bits),
+    .prior_block_write(prior_block_write),
+    .prior_half_write(prior_half_write),
+    .average_write(average_write),
+    .average_next(average_next),
     .bit_sum_write(bit_sum_write),
     .lock_write(lock_write),
     .track(track),

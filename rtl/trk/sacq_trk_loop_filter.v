@@ -13,6 +13,7 @@ module sacq_trk_loop_filter (
     phi,
     d,
     w,
+    average,
     sum,
     alu_issue,
     alu_first,
@@ -21,6 +22,8 @@ module sacq_trk_loop_filter (
     alu_b,
     w_write,
     w_next,
+    average_write,
+    average_next,
     carrier,
     code
 );
@@ -45,6 +48,7 @@ module sacq_trk_loop_filter (
   input wire [ANGLE_W-1:0] phi;
   input wire [ANGLE_W-1:0] d;
   input wire [FREQ_W-1:0] w;
+  input wire [AVERAGE_W-1:0] average;
   input wire [SUM_W-1:0] sum;
   output reg alu_issue;
   output reg alu_first;
@@ -53,6 +57,8 @@ module sacq_trk_loop_filter (
   output reg [B_W-1:0] alu_b;
   output wire w_write;
   output wire [FREQ_W-1:0] w_next;
+  output wire average_write;
+  output wire [AVERAGE_W-1:0] average_next;
   output wire [STEP_W-1:0] carrier;
   output wire [STEP_W-1:0] code;
 
@@ -62,6 +68,9 @@ module sacq_trk_loop_filter (
   // a carrier already in phase in pull-in takes the track FLL gain
   wire [GAIN_W-1:0] kf = (track || ok) ? fll_gain[2*GAIN_W-1:GAIN_W] : fll_gain[GAIN_W-1:0];
   wire [GAIN_W-1:0] kd = track ? dll_gain[2*GAIN_W-1:GAIN_W] : dll_gain[GAIN_W-1:0];
+  // K1 of pull-in less K1 of track, on a dump that finds the channel in track
+  wire [  GAIN_W:0] k1_fall = {1'b0, pll_pull_in[GAIN_W-1:0]} - {1'b0, pll_track[GAIN_W-1:0]};
+  wire [  GAIN_W:0] ks = track ? k1_fall : {(GAIN_W + 1) {1'b0}};
 
   wire [STEP_W-1:0] w_step = w[FREQ_W-1:FREQ_SHIFT];
 
@@ -86,10 +95,19 @@ module sacq_trk_loop_filter (
     alu_shift = {SHIFT_W{1'b0}};
     alu_a     = {A_W{1'b0}};
     alu_b     = {B_W{1'b0}};
+    // KS A is issued while the CORDIC divides and the multiplier has nothing else to do. The
+    // accumulator holds it until K2 theta is added, so W' costs no extra step.
+    if (state == ST_DIVIDE && step == 5'd0) begin
+      alu_issue = 1'b1;
+      alu_shift = FLL_SHIFT[SHIFT_W-1:0];
+      alu_a = {{(A_W - AVERAGE_W) {average[AVERAGE_W-1]}}, average};
+      alu_b = {{(B_W - GAIN_W - 1) {ks[GAIN_W]}}, ks};
+    end
     if (state == ST_PRODUCTS) begin
       case (step)
         5'd0: begin
           alu_issue = 1'b1;
+          alu_first = 1'b0;
           alu_a = signed_a(theta);
           alu_b = gain_b(k2);
         end
@@ -138,6 +156,17 @@ module sacq_trk_loop_filter (
 
   assign w_write = (state == ST_PRODUCTS) && (step == 5'd3);
   assign w_next  = w + sum[FREQ_W-1:0];
+
+  // average phase error of pull-in, cleared by every dump in track
+  wire [ANGLE_W-1:0] average_wide = {{(ANGLE_W - AVERAGE_W) {average[AVERAGE_W-1]}}, average};
+  wire [ANGLE_W-1:0] average_error = theta - average_wide;
+  // the step is at most 2^11, so its sign is taken at the width of A
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ANGLE_W-1:0] average_step = $signed(average_error) >>> AVERAGE_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign average_write = w_write;
+  assign average_next  = track ? {AVERAGE_W{1'b0}} : average + average_step[AVERAGE_W-1:0];
 
   always @(posedge fe_gclk) begin
     if (state == ST_PRODUCTS) begin

@@ -20,9 +20,14 @@ module sacq_trk_loop_lock (
     ih,
     qh,
     ab,
-    iw,
     imax,
     imin,
+    ibp,
+    maxp,
+    minp,
+    abp,
+    ihp,
+    qhp,
     synced,
     no_bits,
     best,
@@ -42,10 +47,11 @@ module sacq_trk_loop_lock (
     ih_next,
     qh_next,
     ab_next,
-    iw_next,
     imax_next,
     imin_next,
     close,
+    prior_block_write,
+    prior_half_write,
     block_x,
     block_y,
     lf_write,
@@ -108,9 +114,14 @@ module sacq_trk_loop_lock (
   input wire [BLOCK_SUM_W-1:0] ih;
   input wire [BLOCK_SUM_W-1:0] qh;
   input wire [BLOCK_SUM_W-1:0] ab;
-  input wire [BLOCK_SUM_W-1:0] iw;
   input wire [PREFIX_W-1:0] imax;
   input wire [PREFIX_W-1:0] imin;
+  input wire [BLOCK_SUM_W-1:0] ibp;
+  input wire [PREFIX_W-1:0] maxp;
+  input wire [PREFIX_W-1:0] minp;
+  input wire [BLOCK_SUM_W-1:0] abp;
+  input wire [BLOCK_SUM_W-1:0] ihp;
+  input wire [BLOCK_SUM_W-1:0] qhp;
   input wire synced;
   input wire no_bits;
   input wire [MS_W-1:0] best;
@@ -130,10 +141,11 @@ module sacq_trk_loop_lock (
   output wire [BLOCK_SUM_W-1:0] ih_next;
   output wire [BLOCK_SUM_W-1:0] qh_next;
   output wire [BLOCK_SUM_W-1:0] ab_next;
-  output wire [BLOCK_SUM_W-1:0] iw_next;
   output wire [PREFIX_W-1:0] imax_next;
   output wire [PREFIX_W-1:0] imin_next;
   output wire close;
+  output wire prior_block_write;
+  output wire prior_half_write;
   output wire [VALUE_W-1:0] block_x;
   output wire [VALUE_W-1:0] block_y;
   output wire lf_write;
@@ -158,10 +170,8 @@ module sacq_trk_loop_lock (
   // block boundaries of the channel as the dump finds it
   wire ten_periods = !no_bits && !synced;
   wire [MS_W-1:0] block_last_ms = (best == {MS_W{1'b0}}) ? LAST_MS : best - 1'b1;
-  wire window_first = (ms == {MS_W{1'b0}});
-  wire window_last = (ms == LAST_MS);
-  wire half_start = window_first || (ms == HALF_FIRST);
-  wire half_end = (ms == HALF_LAST) || window_last;
+  wire half_start = (ms == {MS_W{1'b0}}) || (ms == HALF_FIRST);
+  wire half_end = (ms == HALF_LAST) || (ms == LAST_MS);
   reg block_start;
   reg block_end;
 
@@ -187,51 +197,44 @@ module sacq_trk_loop_lock (
   wire block_close = block_end && block_running;
   reg close_reg;
 
-  // 20-period windows of the prompt magnitudes, for a channel without data bits
+  // halves of 10 periods of the prompt magnitudes, for a channel without data bits
   wire [BLOCK_SUM_W-1:0] qp_magnitude = qp[ACC_W-1] ? -qp_wide : qp_wide;
-  wire [BLOCK_SUM_W-1:0] ih_window = window_first ? ip_magnitude : ih + ip_magnitude;
-  wire [BLOCK_SUM_W-1:0] qh_window = window_first ? qp_magnitude : qh + qp_magnitude;
-
-  // before bit sync AB runs on across the block start at m = 10, so that it sums the window
-  wire ab_carry = ten_periods && (ms == HALF_FIRST);
-  wire [BLOCK_SUM_W-1:0] ab_start = ab_carry ? ab + ip_magnitude : ip_magnitude;
+  wire [BLOCK_SUM_W-1:0] ih_half = half_start ? ip_magnitude : ih + ip_magnitude;
+  wire [BLOCK_SUM_W-1:0] qh_half = half_start ? qp_magnitude : qh + qp_magnitude;
 
   assign ib_next = block_start ? ip_wide : block_active ? ib + ip_wide : ib;
   assign qb_next = block_start ? qp_wide : block_active ? qb + qp_wide : qb;
-  assign ab_next = block_start ? ab_start : block_active ? ab + ip_magnitude : ab;
-  assign ih_next = no_bits ? ih_window : half_copy ? ib_next : ih;
-  assign qh_next = no_bits ? qh_window : half_copy ? qb_next : qh;
+  assign ab_next = block_start ? ip_magnitude : block_active ? ab + ip_magnitude : ab;
+  assign ih_next = no_bits ? ih_half : half_copy ? ib_next : ih;
+  assign qh_next = no_bits ? qh_half : half_copy ? qb_next : qh;
   assign block_active_next = block_running && !block_end;
 
-  // In-phase sum of the 20-period window before bit sync and its prefix extremes. IMAX is
-  // never negative and IMIN never positive, so both are held as magnitudes (imin is -IMIN),
-  // which a full-scale window fits. IW shares its bits with bit_sum, so it is written back
-  // unchanged once the channel is synchronized.
-  wire [BLOCK_SUM_W-1:0] iw_step = window_first ? ip_wide : iw + ip_wide;
+  // Prefix extremes of the 10-period block before bit sync. A block start sets IB to IP, so
+  // max(0, IP) and min(0, IP) are the extremes of the new IB with the old ones dropped. IMAX is
+  // never negative and IMIN never positive, so both are held as magnitudes (imin is -IMIN).
   wire [BLOCK_SUM_W-1:0] imax_wide = {{(BLOCK_SUM_W - PREFIX_W) {1'b0}}, imax};
   wire [BLOCK_SUM_W-1:0] imin_wide = {{(BLOCK_SUM_W - PREFIX_W) {1'b0}}, imin};
-  wire [BLOCK_SUM_W-1:0] iw_step_negated = -iw_step;
-  wire iw_step_negative = iw_step[BLOCK_SUM_W-1];
-  wire prefix_above = !iw_step_negative && (iw_step > imax_wide);
-  wire prefix_below = iw_step_negative && (iw_step_negated > imin_wide);
-  wire [PREFIX_W-1:0] iw_step_low = iw_step[PREFIX_W-1:0];
-  wire [PREFIX_W-1:0] iw_step_negated_low = iw_step_negated[PREFIX_W-1:0];
+  wire [BLOCK_SUM_W-1:0] prefix_negated = -ib_next;
+  wire prefix_negative = ib_next[BLOCK_SUM_W-1];
+  wire prefix_above = !prefix_negative && (ib_next > imax_wide);
+  wire prefix_below = prefix_negative && (prefix_negated > imin_wide);
+  wire [PREFIX_W-1:0] prefix_low = ib_next[PREFIX_W-1:0];
+  wire [PREFIX_W-1:0] prefix_negated_low = prefix_negated[PREFIX_W-1:0];
   reg [PREFIX_W-1:0] imax_step;
   reg [PREFIX_W-1:0] imin_step;
 
   always @(*) begin
     imax_step = imax;
     imin_step = imin;
-    if (window_first) begin
-      imax_step = iw_step_negative ? {PREFIX_W{1'b0}} : iw_step_low;
-      imin_step = iw_step_negative ? iw_step_negated_low : {PREFIX_W{1'b0}};
+    if (block_start) begin
+      imax_step = prefix_negative ? {PREFIX_W{1'b0}} : prefix_low;
+      imin_step = prefix_negative ? prefix_negated_low : {PREFIX_W{1'b0}};
     end else begin
-      if (prefix_above) imax_step = iw_step_low;
-      if (prefix_below) imin_step = iw_step_negated_low;
+      if (prefix_above) imax_step = prefix_low;
+      if (prefix_below) imin_step = prefix_negated_low;
     end
   end
 
-  assign iw_next     = ten_periods ? iw_step : iw;
   assign imax_next   = ten_periods ? imax_step : imax;
   assign imin_next   = ten_periods ? imin_step : imin;
   assign block_write = (state == ST_PRODUCTS) && (step == 5'd0);
@@ -345,24 +348,70 @@ module sacq_trk_loop_lock (
   wire [WEAK_W-1:0] ab_weak = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ab};
   wire [WEAK_W-1:0] bit_weak_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ib_magnitude} * BIT_FACTOR;
 
-  // largest in-phase sum of one sign change after any period, M = max(2 IMAX - IW, IW - 2 IMIN)
-  wire [WEAK_W-1:0] iw_weak = {{(WEAK_W - BLOCK_SUM_W) {iw[BLOCK_SUM_W-1]}}, iw};
-  wire [WEAK_W-1:0] rise = ({{(WEAK_W - PREFIX_W) {1'b0}}, imax} << 1) - iw_weak;
-  wire [WEAK_W-1:0] fall = ({{(WEAK_W - PREFIX_W) {1'b0}}, imin} << 1) + iw_weak;
+  // window of the closing block and the block before it, with IW = IBP + IB and the
+  // largest in-phase sum of one sign change M = max(2 max(MAXP, IBP + IMAX) - IW,
+  // IW - 2 min(MINP, IBP + IMIN)); minp and imin are magnitudes
+  function [WEAK_W-1:0] signed_weak;
+    input [BLOCK_SUM_W-1:0] value;
+    begin
+      signed_weak = {{(WEAK_W - BLOCK_SUM_W) {value[BLOCK_SUM_W-1]}}, value};
+    end
+  endfunction
+
+  function [WEAK_W-1:0] unsigned_weak;
+    input [BLOCK_SUM_W-1:0] value;
+    begin
+      unsigned_weak = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, value};
+    end
+  endfunction
+
+  function [WEAK_W-1:0] prefix_weak;
+    input [PREFIX_W-1:0] value;
+    begin
+      prefix_weak = {{(WEAK_W - PREFIX_W) {1'b0}}, value};
+    end
+  endfunction
+
+  wire [WEAK_W-1:0] ibp_weak = signed_weak(ibp);
+  wire [WEAK_W-1:0] window_sum = ibp_weak + signed_weak(ib);
+  wire [WEAK_W-1:0] earlier_high = prefix_weak(maxp);
+  wire [WEAK_W-1:0] later_high = ibp_weak + prefix_weak(imax);
+  wire [WEAK_W-1:0] earlier_low = -prefix_weak(minp);
+  wire [WEAK_W-1:0] later_low = ibp_weak - prefix_weak(imin);
+  wire [WEAK_W-1:0] window_high = ($signed(
+      later_high
+  ) > $signed(
+      earlier_high
+  )) ? later_high : earlier_high;
+  wire [WEAK_W-1:0] window_low = ($signed(
+      later_low
+  ) < $signed(
+      earlier_low
+  )) ? later_low : earlier_low;
+  // both are at least |IW|, so they compare as unsigned
+  wire [WEAK_W-1:0] rise = (window_high << 1) - window_sum;
+  wire [WEAK_W-1:0] fall = window_sum - (window_low << 1);
   wire [WEAK_W-1:0] change_peak = (rise > fall) ? rise : fall;
   wire [WEAK_W-1:0] block_weak_sum = change_peak * BLOCK_FACTOR;
-  wire [WEAK_W-1:0] block_weak_limit = ab_weak * BLOCK_MAGNITUDE_FACTOR;
-  wire [WEAK_W-1:0] window_in_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ih} * WINDOW_IN_FACTOR;
-  wire [WEAK_W-1:0] window_quad_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, qh} * WINDOW_QUAD_FACTOR;
+  wire [WEAK_W-1:0] block_weak_limit = (unsigned_weak(abp) + ab_weak) * BLOCK_MAGNITUDE_FACTOR;
+
+  // halves of a channel without data bits
+  wire [WEAK_W-1:0] window_in_sum = (unsigned_weak(ihp) + unsigned_weak(ih)) * WINDOW_IN_FACTOR;
+  wire [WEAK_W-1:0] window_quad_sum = (unsigned_weak(qhp) + unsigned_weak(qh)) * WINDOW_QUAD_FACTOR;
+
   wire bit_weak = synced && (bit_weak_sum < ab_weak);
-  wire block_weak = ten_periods && window_last && (block_weak_sum < block_weak_limit);
-  wire window_weak = no_bits && window_last && (window_in_sum < window_quad_sum);
+  wire block_weak = ten_periods && half_end && (block_weak_sum < block_weak_limit);
+  wire window_weak = no_bits && half_end && (window_in_sum < window_quad_sum);
   wire weak_dump = track && (bit_weak || block_weak || window_weak);
 
-  assign lf_next  = weak_dump ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
-  assign ok_next  = (lf_compare < lock_limit);
+  assign lf_next = weak_dump ? LF_START : lf_sum[LOCK_FILTER_W-1:0];
+  assign ok_next = (lf_compare < lock_limit);
   assign bad_next = (lf_compare > loss_limit);
   assign lf_write = (state == ST_BLOCK) && cordic_done;
+
+  // after its test, every close keeps the closing half for the next window, in pull-in too
+  assign prior_block_write = lf_write && ten_periods;
+  assign prior_half_write = lf_write && no_bits && half_end;
 
   // lock counters and mode, from the flags held between closes
   wire lost_next;

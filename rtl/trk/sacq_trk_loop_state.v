@@ -26,9 +26,15 @@ module sacq_trk_loop_state (
     ih,
     qh,
     ab,
-    iw,
     imax,
     imin,
+    ibp,
+    maxp,
+    minp,
+    abp,
+    ihp,
+    qhp,
+    average,
     pull,
     mode_count,
     track,
@@ -58,9 +64,12 @@ module sacq_trk_loop_state (
     ih_next,
     qh_next,
     ab_next,
-    iw_next,
     imax_next,
     imin_next,
+    prior_block_write,
+    prior_half_write,
+    average_write,
+    average_next,
     lf_write,
     lf_next,
     ok_next,
@@ -144,12 +153,9 @@ module sacq_trk_loop_state (
   // the histogram fills the top of the state, and the bits between the average and it are spare
   localparam integer HIST_LSB = STATE_W - MS_PER_BIT * HIST_W;
 
-  // IW and IBP are used only before bit sync and bit_sum only after it, and
-  // the data bit step loads bit_sum before its first use, so they share bits
-  localparam integer IW_LSB = BIT_SUM_LSB;
-  /* verilator lint_off UNUSEDPARAM */
+  // IBP is used only before bit sync and bit_sum only after it, and the data
+  // bit step loads bit_sum before its first use, so they share bits
   localparam integer IBP_LSB = BIT_SUM_LSB;
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire fe_gclk;
   input wire fe_rst_n;
@@ -180,9 +186,15 @@ module sacq_trk_loop_state (
   output wire [BLOCK_SUM_W-1:0] ih;
   output wire [BLOCK_SUM_W-1:0] qh;
   output wire [BLOCK_SUM_W-1:0] ab;
-  output wire [BLOCK_SUM_W-1:0] iw;
   output wire [PREFIX_W-1:0] imax;
   output wire [PREFIX_W-1:0] imin;
+  output wire [BLOCK_SUM_W-1:0] ibp;
+  output wire [PREFIX_W-1:0] maxp;
+  output wire [PREFIX_W-1:0] minp;
+  output wire [BLOCK_SUM_W-1:0] abp;
+  output wire [BLOCK_SUM_W-1:0] ihp;
+  output wire [BLOCK_SUM_W-1:0] qhp;
+  output wire [AVERAGE_W-1:0] average;
   output wire [COUNTER_W-1:0] pull;
   output wire [COUNTER_W-1:0] mode_count;
   output wire track;
@@ -214,9 +226,12 @@ module sacq_trk_loop_state (
   input wire [BLOCK_SUM_W-1:0] ih_next;
   input wire [BLOCK_SUM_W-1:0] qh_next;
   input wire [BLOCK_SUM_W-1:0] ab_next;
-  input wire [BLOCK_SUM_W-1:0] iw_next;
   input wire [PREFIX_W-1:0] imax_next;
   input wire [PREFIX_W-1:0] imin_next;
+  input wire prior_block_write;
+  input wire prior_half_write;
+  input wire average_write;
+  input wire [AVERAGE_W-1:0] average_next;
   input wire lf_write;
   input wire [LOCK_FILTER_W-1:0] lf_next;
   input wire ok_next;
@@ -244,9 +259,9 @@ module sacq_trk_loop_state (
   input wire cn0_write;
   input wire [CN0_W-1:0] cn0_next;
 
-  // the fields must end below the histogram
+  // the fields must end below the histogram, and IBP must fit the bits of bit_sum
   generate
-    if (SPARE_LSB > HIST_LSB) begin : g_layout_overlap
+    if (SPARE_LSB > HIST_LSB || BLOCK_SUM_W > BIT_SUM_W) begin : g_layout_overlap
       sacq_trk_loop_state_overlap u_overlap ();
     end
   endgenerate
@@ -266,9 +281,15 @@ module sacq_trk_loop_state (
   assign ih = loop_reg[IH_LSB+:BLOCK_SUM_W];
   assign qh = loop_reg[QH_LSB+:BLOCK_SUM_W];
   assign ab = loop_reg[AB_LSB+:BLOCK_SUM_W];
-  assign iw = loop_reg[IW_LSB+:BLOCK_SUM_W];
   assign imax = loop_reg[IMAX_LSB+:PREFIX_W];
   assign imin = loop_reg[IMIN_LSB+:PREFIX_W];
+  assign ibp = loop_reg[IBP_LSB+:BLOCK_SUM_W];
+  assign maxp = loop_reg[MAXP_LSB+:PREFIX_W];
+  assign minp = loop_reg[MINP_LSB+:PREFIX_W];
+  assign abp = loop_reg[ABP_LSB+:BLOCK_SUM_W];
+  assign ihp = loop_reg[IHP_LSB+:BLOCK_SUM_W];
+  assign qhp = loop_reg[QHP_LSB+:BLOCK_SUM_W];
+  assign average = loop_reg[AVERAGE_LSB+:AVERAGE_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
   assign mode_count = loop_reg[MODE_COUNT_LSB+:COUNTER_W];
   assign track = loop_reg[TRACK_BIT];
@@ -397,6 +418,9 @@ module sacq_trk_loop_state (
     if (w_write) begin
       loop_reg[W_LSB+:FREQ_W] <= w_next;
     end
+    if (average_write) begin
+      loop_reg[AVERAGE_LSB+:AVERAGE_W] <= average_next;
+    end
     if (block_write) begin
       loop_reg[BLOCK_BIT] <= block_active_next;
       loop_reg[IB_LSB+:BLOCK_SUM_W] <= ib_next;
@@ -404,7 +428,6 @@ module sacq_trk_loop_state (
       loop_reg[IH_LSB+:BLOCK_SUM_W] <= ih_next;
       loop_reg[QH_LSB+:BLOCK_SUM_W] <= qh_next;
       loop_reg[AB_LSB+:BLOCK_SUM_W] <= ab_next;
-      loop_reg[IW_LSB+:BLOCK_SUM_W] <= iw_next;
       loop_reg[IMAX_LSB+:PREFIX_W] <= imax_next;
       loop_reg[IMIN_LSB+:PREFIX_W] <= imin_next;
     end
@@ -412,6 +435,17 @@ module sacq_trk_loop_state (
       loop_reg[LF_LSB+:LOCK_FILTER_W] <= lf_next;
       loop_reg[OK_BIT] <= ok_next;
       loop_reg[BAD_BIT] <= bad_next;
+    end
+    // the closing half becomes the earlier half of the next window
+    if (prior_block_write) begin
+      loop_reg[IBP_LSB+:BLOCK_SUM_W] <= loop_reg[IB_LSB+:BLOCK_SUM_W];
+      loop_reg[MAXP_LSB+:PREFIX_W]   <= loop_reg[IMAX_LSB+:PREFIX_W];
+      loop_reg[MINP_LSB+:PREFIX_W]   <= loop_reg[IMIN_LSB+:PREFIX_W];
+      loop_reg[ABP_LSB+:BLOCK_SUM_W] <= loop_reg[AB_LSB+:BLOCK_SUM_W];
+    end
+    if (prior_half_write) begin
+      loop_reg[IHP_LSB+:BLOCK_SUM_W] <= loop_reg[IH_LSB+:BLOCK_SUM_W];
+      loop_reg[QHP_LSB+:BLOCK_SUM_W] <= loop_reg[QH_LSB+:BLOCK_SUM_W];
     end
     if (prompt_write) begin
       loop_reg[IPP_LSB+:ACC_W] <= ipp_next;
