@@ -285,9 +285,9 @@ Each part of the algorithm is a module of its own. It decodes the sequencer's st
    * - ``sacq_trk_loop_disc``
      - Phase and code discriminators: scaling and CORDIC operands, ``theta``, ``EM``, ``LM`` and ``D``
    * - ``sacq_trk_loop_filter``
-     - Carrier and code filters: ``W'``, carrier step and code step
+     - Carrier and code filters: ``W'`` with the switch term ``KS A``, carrier step, code step and the average phase error ``A``
    * - ``sacq_trk_loop_lock``
-     - Lock and loss: block sums, the 20-period window before bit sync (``IW`` and its prefix extremes, and ``AB`` carried across ``m = 10``), the 20-period windows of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
+     - Lock and loss: block sums, the prefix extremes of a 10-period block, the halves of 10 periods of ``|IP|`` and ``|QP|`` of a channel without data bits, the products that compare a block with its half-turned form, the block pair for vectoring, the weak tests of a dump in track over the closing half and the half kept before it, ``LF'``, ``ok`` and ``bad``, and the lock and loss counter and the mode through ``sacq_trk_loop_update``
    * - ``sacq_trk_loop_bits``
      - Bit synchronizer and data bits
    * - ``sacq_trk_loop_cn0``
@@ -310,7 +310,7 @@ Requests
 
 The arbiter grants the lowest requesting channel above the one served last, wrapping to channel 0. The grant registers the channel, and the next cycle is the take cycle: ``take`` is high for that channel, the request kind is read and the dump word or the seed is copied. The kind is read in the take cycle and not at the grant, because a stop can replace a waiting dump request in between. A start ends with ``done`` after its state is written, a stop with ``done`` in the cycle after its take, and a dump with ``res_valid`` after its state is written. ``res_data`` holds the last result until the next one. ``busy`` is high from the take cycle to the first idle cycle after the pulse that ends the request, so the clock gate stays open until the pulses have fallen.
 
-The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, that the state RAM is accessed only while awake, that the block vectoring runs exactly on the dumps that close a block, that ``LF`` is written only there and never negative, that a synchronized dump leaves ``IW`` as it was and only a synchronized dump writes ``bit_sum``, and that a channel enters track with the shared lock and loss counter at 0.
+The configuration inputs are read directly in every step, since the registers refuse loop register writes while a channel is busy. The bound checker ``sacq_trk_loop_checker`` asserts that they do not move while the engine is busy. It also asserts that at most one of ``take``, ``done`` and ``res_valid`` is high, that ``take`` and ``done`` go only to a requesting channel and ``done`` never answers a dump, that a result comes only for a dump in flight and at most 256 cycles after its take, that no request waits more than 3,072 cycles, that the state RAM is accessed only while awake, that the block vectoring runs exactly on the dumps that close a block, that ``LF`` is written only there and never negative, that ``IBP``, ``MAXP``, ``MINP`` and ``ABP`` are kept exactly on the closes of 10-period blocks of a channel with data bits before bit sync and ``IHP`` and ``QHP`` exactly at ``m = 9`` and ``m = 19`` of a channel without data bits, that only a synchronized dump writes ``bit_sum``, that every dump in track leaves ``A`` at 0, and that a channel enters track with the shared lock and loss counter at 0.
 
 State RAM
 ~~~~~~~~~
@@ -339,7 +339,7 @@ The loop state of a channel is 768 bits, held as twelve 64-bit words in one ``sa
    * - [159:155], [167:160], [175:168]
      - ``best`` (also ``BIT_POSITION`` once synchronized), ``best_count``, ``second``
    * - [198:176]
-     - ``IW`` and ``IBP`` before bit sync, ``bit_sum`` after it
+     - ``IBP`` before bit sync, ``bit_sum`` after it
    * - [214:199]
      - ``bit_index``
    * - [237:215], [260:238], [283:261], [306:284], [329:307]
@@ -359,7 +359,7 @@ The loop state of a channel is 768 bits, held as twelve 64-bit words in one ``sa
    * - [767:608]
      - Histogram, bin ``m`` at ``608 + 8 m``
 
-Two pairs of fields share their bits, because the state fills the twelve words. ``IW`` and ``bit_sum`` share bits [198:176], because ``IW`` is read and written only on dumps that find the channel not synchronized and ``bit_sum`` only on dumps that find it synchronized, and the first synchronized dump with ``m = BIT_POSITION`` loads ``bit_sum`` before any dump reads it, so the ``IW`` left in the bits is never read. On the block step of a synchronized dump the lock unit writes the field back unchanged. ``lock_count`` and ``loss_count`` share bits [147:132], because ``lock_count`` is used only in pull-in and ``loss_count`` only in track, each stays 0 in the other mode and both return to 0 at the switch to track, so one counter gives the same results. Neither count can be read in a register or a result.
+Two pairs of fields share their bits, because the state fills the twelve words. ``IBP`` and ``bit_sum`` share bits [198:176], because ``IBP`` is read and written only on dumps that find the channel not synchronized and ``bit_sum`` only on dumps that find it synchronized, and the first synchronized dump with ``m = BIT_POSITION`` loads ``bit_sum`` before any dump reads it, so the ``IBP`` left in the bits is never read. ``lock_count`` and ``loss_count`` share bits [147:132], because ``lock_count`` is used only in pull-in and ``loss_count`` only in track, each stays 0 in the other mode and both return to 0 at the switch to track, so one counter gives the same results. Neither count can be read in a register or a result.
 
 A start seeds ``W``, ``LF = 2^22`` and the no-data-bits flag and clears every other field. The histogram is the highest field and ends at the top of the word, so the bin write of a millisecond above 19, which no channel sends, falls outside the word and is dropped. ``IMAX`` and ``MAXP`` are never negative and ``IMIN`` and ``MINP`` never positive, so all four are held as the specification's 22-bit magnitudes. ``S1`` and ``S2`` are held at 28 and 45 bits, one bit wider than the specification gives, so that 1,024 dumps of the most negative ``IP`` cannot wrap them. ``DI`` and ``DQ`` are formed at 25 bits, because the reference model does not wrap them.
 
@@ -393,13 +393,13 @@ The reader fetches the twelve words in the twelve cycles after the take while th
      - Common scaling of the four arms, then ``EM`` and ``LM``
    * - Divide
      - 18
-     - ``D``
+     - ``D``, and ``KS A`` on the idle multiplier
    * - Products
      - 19
-     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IW``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in), ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
+     - Block step (``IB``, ``QB``, ``IH``, ``QH``, ``AB``, ``IMAX``, ``IMIN``, ``block_active``), ``W'`` (with the track ``KF`` when ``ok`` is set in pull-in) and ``A'``, ``C``, ``aid``, ``R``, ``DI^2 + DQ^2 - IB^2 - QB^2`` and ``IP^2``
    * - Block
      - 16
-     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``
+     - Only on the dump that closes a block: negation, scaling and vectoring of the block pair, ``u``, ``LF'`` (or ``2^22`` when the dump is weak, a test of constant multiples of the sums in the cycle that writes ``LF``), ``ok`` and ``bad``, and in the same cycle the keep of the closing half as the earlier half of the next window
    * - Update
      - 1
      - ``pull_ms``, the shared lock and loss counter and the mode, bit synchronizer (which clears ``block_active`` when it synchronizes), data bit, C/N0 sums
@@ -410,7 +410,7 @@ The reader fetches the twelve words in the twelve cycles after the take while th
      - 13
      - Twelve word writes, then ``res_valid``
 
-Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 123 cycles from its grant to its ``res_valid`` cycle, 139 when it closes a block, 134 when it makes an estimate and 150 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 148 cycles after ``take``. A start occupies 15 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 150 + 4 = 1,804 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,803 cycles, and its closing bursts, in which every channel has no data bits so that every dump closes a block, take 1,671 cycles each (``make test TESTS=trk_loop_unit``).
+Every wide product is exact. ``aid`` takes two partial products, split at bit 16 of the wide operand, each square of the block comparison takes two, split at bit 12 of the 25-bit ``DI``, ``DQ``, ``IB`` or ``QB``, and ``S1^2`` takes three, split at bit 14. ``KS A`` is one product, because the 17-bit ``KS`` fits the multiplier's 18-bit input and the 16-bit ``A`` its 25-bit input. It is issued in the first cycle of the division, while the CORDIC leaves the multiplier idle, and the accumulator holds it until the first product step adds ``K2 theta``, so the switch term adds no cycle to a dump. The comparison runs on every dump and is used only when a 10-period block closes, so only the block vectoring and the estimate change the length of a dump. A dump occupies the engine for 123 cycles from its grant to its ``res_valid`` cycle, 139 when it closes a block, 134 when it makes an estimate and 150 when it does both, and 4 more when the RAM wait applies. ``res_valid`` therefore comes at most 148 cycles after ``take``. A start occupies 15 cycles and a stop 3, and the next grant can fall in the cycle after. With every channel's dump requested in one cycle the last result comes at most 12 x 150 + 4 = 1,804 cycles later, within the 3,072 cycles that the interface allows, and no dump exceeds 256 cycles. The loop unit testbench prints its longest burst of twelve dumps, 1,803 cycles, and its closing bursts, in which every channel has no data bits so that every dump closes a block, take 1,671 cycles each (``make test TESTS=trk_loop_unit``).
 
 Power
 -----
