@@ -12,10 +12,8 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top formal_trk_loop formal_trk_loop.sv sacq_trk_loop_props.sv sacq_trk_loop.v sacq_trk_loop_arb.v sacq_trk_loop_seq.v sacq_trk_loop_state.v sacq_trk_loop_freq.v sacq_trk_loop_disc.v sacq_trk_loop_filter.v sacq_trk_loop_lock.v sacq_trk_loop_bits.v sacq_trk_loop_cn0.v sacq_trk_loop_alu.v sacq_trk_loop_update.v sacq_trk_cordic.v sacq_trk_scale.v sacq_trk_log.v sacq_trk_log_table.v sacq_trk_cn0_table.v sacq_ram_access.v sacq_ram_sp.v fakeram7_128x64.v
-blackbox fakeram7_128x64
+read_slang -D FORMAL -I . --top formal_trk_loop formal_trk_loop.sv sacq_trk_loop_props.sv sacq_trk_loop.v sacq_trk_loop_arb.v sacq_trk_loop_seq.v sacq_trk_loop_state.v sacq_trk_loop_freq.v sacq_trk_loop_disc.v sacq_trk_loop_filter.v sacq_trk_loop_lock.v sacq_trk_loop_bits.v sacq_trk_loop_cn0.v sacq_trk_loop_alu.v sacq_trk_loop_update.v sacq_trk_cordic.v sacq_trk_scale.v sacq_trk_log.v sacq_trk_log_table.v sacq_trk_cn0_table.v sacq_ram_access.v sacq_ram_sp.v fakeram_256x64.v
 hierarchy -top formal_trk_loop
-cutpoint -blackbox
 prep -top formal_trk_loop
 cutpoint w:dut.estimate w:dut.close w:dut.cordic_done w:dut.cross_wait
 techmap t:$shiftx
@@ -44,6 +42,6 @@ rtl/trk/sacq_trk_log_table.v
 rtl/trk/sacq_trk_cn0_table.v
 rtl/common/sacq_ram_access.v
 rtl/common/sacq_ram_sp.v
-rtl/models/fakeram7_128x64.v
+rtl/models/fakeram_256x64.v
 rtl/include/sacq_trk_defs.vh
 rtl/include/sacq_trk_loop_defs.vh
