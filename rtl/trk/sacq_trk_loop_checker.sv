@@ -137,19 +137,19 @@ module sacq_trk_loop_checker (
   // the earlier half of a window is kept only when a half closes
   wire half_end = (ms == 5'd9 || ms == 5'd19);
 
-  a_previous_block :
+  a_prior_block :
   assert property (@(posedge clk) disable iff (!rst_n)
     prior_block_write |-> lf_write && !no_bits && !synced && half_end)
   else $error("IBP, MAXP, MINP and ABP kept on a dump with m %0d, synced %0d, no bits %0d",
               ms, synced, no_bits);
 
-  a_previous_half :
+  a_prior_half :
   assert property (@(posedge clk) disable iff (!rst_n)
     prior_half_write |-> lf_write && no_bits && half_end)
   else $error("IHP and QHP kept on a dump with m %0d, no bits %0d", ms, no_bits);
 
   // every close of a half keeps it
-  a_previous_kept :
+  a_prior_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     lf_write && !synced && half_end |-> prior_block_write || prior_half_write)
   else $error("a closing half at m %0d was not kept", ms);
