@@ -27,12 +27,10 @@ name marks that test as an expected failure of ``make test``.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
-- At 30 dB-Hz the reference model keeps lock for 10 s after a hit in 19 of 24 trials (``make tracking``), against all of them, and ``trk_track30_short`` keeps 12 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 2 of those are lost later. In ``holdmix`` (three signals on one front end, software starts with a hit's errors) the 30 dB-Hz channels keep lock in 40 of 48 trials, 47 of which reached track (``make tracking``), and ``trk_holdmix_short`` keeps 9 of 12. The weak test before bit sync, now on 20-period windows, is met by a 30 dB-Hz signal far less often than the 10-period test it replaced, but a channel that slips after the switch to track can still meet it and be lost, while the rule without that test keeps some of these channels (one of 144 scratch ``holdmix`` runs of the review, row WS-02 of the design review). On the development seeds (70,000 to 77,999) the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips. The hold trials run for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. Earlier attempts on the development seeds were the choice of the lock and loss settings, a longer ``LOSS_TIME``, which slowed the loss reports past 200 ms, and the track PLL of the reset value.
+- ``test:trk_track30_short`` ``test:trk_holdmix_short``: at 30 dB-Hz the reference model keeps lock for 10 s after a hit in 18 of 24 trials (``make tracking``), against all of them, and ``trk_track30_short`` keeps 10 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 3 of those are lost later, one 11.1 s after its lock, which the trial counts as a loss because it runs for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. In ``holdmix`` (three signals on one front end, software starts with a hit's errors) the 30 dB-Hz channels keep lock in 42 of 48 trials, 47 of which reached track (``make tracking``), and ``trk_holdmix_short`` keeps 10 of 12 while its 35 dB-Hz and 50 Hz/s channels keep 12 of 12. The weak windows tested every 10 periods and the transfer of the pull-in phase average at the switch to track change the noise path of every channel after the switch, so the same seeds now keep other channels: the two losses of ``trk_track30_short`` came 3.9 and 9.7 s after the switch, not at it, and on the development seeds (70,000 to 77,999) the 30 dB-Hz hold was 211 of 240 with both rules against 204 with the windows alone (rows OW-03 and OW-06 of the design review, scratch runs of the reference model). Testing the window at ``m = 9`` only while ``bad`` is set was also measured there and kept 212 of 240, but reported one removal 205.3 ms late, so it was not taken. On the development seeds the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips.
 - ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.225 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.625 dB low at 30 dB-Hz. A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against less than 0.25 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
-- A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. In track its weak test reads the ratio of its summed in-phase and quadrature magnitudes over 20 periods, which a signal at 30 dB-Hz meets in about a quarter of the windows (the review's floating-point model), so a channel without data bits that fades to 30 dB-Hz is lost. Over 20 periods the test keeps such a channel at 33 dB-Hz, where the 10-period test lost 32 of 48 on a development seed that 48 of 48 held without it, but the first weak window after a removal comes later, so its loss is reported later: the slowest reports of ``make tracking`` are 113.6 and 165.2 ms at 35 and 45 dB-Hz in ``loss`` and 139.2 and 178.2 ms in ``lossmix``, against 96.8 and 117.2 ms with the 10-period test, and the review's model reports about 3 removals in 10,000 after 200 ms. At 35 dB-Hz the software starts with ``NO_BITS`` on GPS signals of ``make tracking`` reached track in 24 of 24 and kept it for 10 s in 24 of 24. No trial of the project measures a channel without data bits at 33 dB-Hz or below, or an SBAS signal with its 500 symbols per second. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
-- ``test:trk_lossmix_short``: a loss before bit sync is not always reported within 200 ms of the removal. In ``lossmix`` (six signals on one front end, each removed 20 to 120 ms after its channel reaches track) ``make tracking`` reports 197 of 200 removals at 45 dB-Hz in time (204.6, 219.2 and 223.3 ms late ones) and 200 of 200 at 35 dB-Hz (slowest 193.0 ms, one more trial synchronized before its removal and so counted as failed), and ``trk_lossmix_short`` 199 of 200 at 45 dB-Hz (224.5 ms). Before the 20-period window the same seeds gave 195 and 197 of 200. The ``loss`` suite's removals before bit sync are all in time (slowest 189.3 and 131.9 ms at 35 and 45 dB-Hz). After a removal the PLL follows the noise, and the cross-correlation of the other strong signals can add a small coherent term, so a window of noise can just pass the test and the filter's blocks of noise fall back below ``LOSS_THRESHOLD`` (row WS-01 of the design review). Attempts on the development seeds: pushing the filter toward a quarter turn or holding ``bad`` for a weak window instead of resetting the filter, a window threshold of three quarters, two thresholds, and adding a weak window's 20 dumps to ``loss_count`` at once (which cut the slowest report to 172 ms but kept 118 instead of 123 of 144 channels at 30 dB-Hz). A 20-period window tested at every block close gave no late report in the review's 1,000 scratch runs but needs about 88 bits of loop state that the state RAM's words do not have.
-- ``test:trk_holdmix_short``: at 40 dB-Hz with a Doppler rate of 50 Hz/s the lock is not always kept for 10 s: 143 of 144 trials in ``track40`` and 46 of 48 in ``holdmix`` (``make tracking``), and 11 of 12 in ``trk_holdmix_short``. The PLL's proportional gain falls from ``PLL_PULL_IN`` to ``PLL_TRACK`` in one dump at the switch to track, and a ramp holds a steady phase error of about 18.5 degrees in pull-in, so the carrier step drops by about 4.4 Hz at that dump and the narrower track loop answers with a phase transient that slips, after which nothing pulls the frequency back, because the FLL has no gain in track. Stepping ``K1`` over the first dumps in track with ``W`` taking up each step kept the ramp in 144 of 144 development trials (seeds 74,000 to 74,011, against 140), but over 32 dumps it lost 30 dB-Hz channels and over 256 dumps the wider loop followed the noise after a removal, so that ``trk_loss_short``, which passed, reported a loss 280 ms after the removal. Moving the whole step into ``W`` at once from the last lock block's phase kept the ramp but lost 35 to 38 more of 144 channels at 30 dB-Hz, and a track FLL gain kept 574 of 576 ramp trials. None was taken, so the specification keeps the single gain change (row WS-07 of the design review). One candidate was measured only on the weak tests of 10-period blocks, before the 20-period windows: an average of ``theta`` over about 32 dumps in pull-in (``A' = A + ((theta - A) >> 5)``), moved into ``W`` as ``((K1P - K1T) A) << 8`` once at the switch. It kept the ramp in 576 of 576 development trials (15 failed without it) and 144 of 144 in ``track40`` on development seeds, with the 30 dB-Hz holds within their noise (127 against 120 of 144), but its 16-bit average does not fit the 14 spare bits of the loop state, and it has not been measured with the windows, reviewed or built.
-- A channel started without any signal reaches track within ``PULL_IN_TIME`` in 7 of 48 trials (14.6%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), an RMS code error of 0.0136 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz, bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,049 bits, and in the ``loss`` suite every loss reported within 200 ms at 35 and 45 dB-Hz, 24 of 24 trials in each case: after bit sync (slowest 122.7 and 117.2 ms), before bit sync (189.3 and 131.9 ms) and without data bits (113.6 and 165.2 ms).
+- A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. In track its weak test reads the ratio of its summed in-phase and quadrature magnitudes over 20 periods every 10 periods, which a channel that holds lock at 33 dB-Hz and below meets often enough to be lost: on development seeds the software starts with ``NO_BITS`` kept lock for 10 s in 96 of 96 at 35 dB-Hz, 48 of 48 at 34 dB-Hz, 45 of 48 at 33 dB-Hz and 9 of 48 at 32 dB-Hz (row OW-03 of the design review, scratch runs of the reference model), and such a channel that fades to 30 dB-Hz is lost. At 35 dB-Hz the software starts with ``NO_BITS`` on GPS signals of ``make tracking`` reached track in 24 of 24 and kept it for 10 s in 24 of 24. No trial of ``make tracking`` measures a channel without data bits below 35 dB-Hz, or an SBAS signal with its 500 symbols per second. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
+- A channel started without any signal reaches track within ``PULL_IN_TIME`` in 7 of 48 trials (14.6%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), an RMS code error of 0.0137 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz (48 of 48 in ``holdmix``), bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,024 bits, the 50 Hz/s ramp at 40 dB-Hz kept for 10 s in 144 of 144 (``track40``) and 48 of 48 (``holdmix``), and every loss reported within 200 ms at 35 and 45 dB-Hz: in the ``loss`` suite 24 of 24 trials in each case, after bit sync (slowest 122.7 and 117.2 ms), before bit sync (121.3 and 143.8 ms) and without data bits (112.0 and 114.6 ms), and in ``lossmix`` 200 and 200 removals with data bits and 100 and 100 without (slowest 157.5, 145.6, 131.6 and 136.2 ms).
 - ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on register reads that differ from the model and from the RTL, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
 - The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,779 cycles (``trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.

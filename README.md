@@ -121,15 +121,15 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
-| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
-| Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 144 trials | every trial | 143 of 144 | `make tracking` |
-| Lock kept for 10 s with three signals on one front end and software starts with a hit's errors (`holdmix`), 48 trials each: 30 dB-Hz, 40 dB-Hz with 50 Hz/s, and no loss at 35 dB-Hz | every trial | 40 of 48 at 30 dB-Hz (47 reached track), 46 of 48 at 40 dB-Hz, 48 of 48 at 35 dB-Hz | `make tracking` |
-| RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0136 chip | `make tracking` |
-| Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 100% (200 of 200, none at a wrong millisecond), 50% within 550 ms, 99% within 914 ms, slowest 1,154 ms | `make tracking` |
-| Bit errors at 35 dB-Hz | none in 1,500 bits | none in 19,049 bits | `make tracking` |
-| C/N0 within 1 dB, mean over 2 to 3 s after the start, 30 to 45 dB-Hz, 192 channels | every channel | 189 of 192 (one 30 dB-Hz channel not tracking), worst 1.225 dB | `make tracking` |
-| Loss reported within 200 ms of the switch-off from a channel in track, 24 trials at 35 / 45 dB-Hz each: after bit sync, before bit sync, without data bits | every trial | 24 of 24 in every case, slowest 122.7 / 117.2 ms after bit sync, 189.3 / 131.9 ms before it, 113.6 / 165.2 ms without data bits | `make tracking` |
-| Loss reported within 200 ms with six signals on one front end, each removed 20 to 120 ms after its channel reaches track (`lossmix`), 200 removals before bit sync with data bits and 100 without at 35 / 45 dB-Hz each | every removal | 199 / 197 with data bits (one trial synchronized before its removal; late reports 204.6, 219.2 and 223.3 ms at 45 dB-Hz, slowest 193.0 ms at 35 dB-Hz), 100 / 100 without (slowest 139.2 / 178.2 ms) | `make tracking` |
+| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 18 of 24 (21 reached track; one of the three lost was lost 11.1 s after its lock) | `make tracking` |
+| Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 144 trials | every trial | 144 of 144 | `make tracking` |
+| Lock kept for 10 s with three signals on one front end and software starts with a hit's errors (`holdmix`), 48 trials each: 30 dB-Hz, 40 dB-Hz with 50 Hz/s, and no loss at 35 dB-Hz | every trial | 42 of 48 at 30 dB-Hz (47 reached track), 48 of 48 at 40 dB-Hz, 48 of 48 at 35 dB-Hz | `make tracking` |
+| RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0137 chip | `make tracking` |
+| Bit sync at the right millisecond within 2 s at 35 dB-Hz, 200 trials | 99% | 100% (200 of 200, none at a wrong millisecond), 50% within 561 ms, 99% within 914 ms, slowest 1,154 ms | `make tracking` |
+| Bit errors at 35 dB-Hz | none in 1,500 bits | none in 19,024 bits | `make tracking` |
+| C/N0 within 1 dB, mean over 2 to 3 s after the start, 30 to 45 dB-Hz, 192 channels | every channel | 189 of 192 (one 30 dB-Hz channel not tracking), worst 1.150 dB | `make tracking` |
+| Loss reported within 200 ms of the switch-off from a channel in track, 24 trials at 35 / 45 dB-Hz each: after bit sync, before bit sync, without data bits | every trial | 24 of 24 in every case, slowest 122.7 / 117.2 ms after bit sync, 121.3 / 143.8 ms before it, 112.0 / 114.6 ms without data bits | `make tracking` |
+| Loss reported within 200 ms with six signals on one front end, each removed 20 to 120 ms after its channel reaches track (`lossmix`), 200 removals before bit sync with data bits and 100 without at 35 / 45 dB-Hz each | every removal | 200 / 200 with data bits (slowest 157.5 / 145.6 ms), 100 / 100 without (slowest 131.6 / 136.2 ms) | `make tracking` |
 | No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 24 of 24 | `make tracking` |
 | Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,389 of 15,262) | `make power` |
 | Clock edges of idle channels, `trk_power` | none | none in 9,233,833 idle-channel cycles | `make power` |
