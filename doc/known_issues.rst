@@ -33,6 +33,6 @@ name marks that test as an expected failure of ``make test``.
 - A channel started without any signal reaches track within ``PULL_IN_TIME`` in 7 of 48 trials (14.6%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), an RMS code error of 0.0137 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz (48 of 48 in ``holdmix``), bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,024 bits, the 50 Hz/s ramp at 40 dB-Hz kept for 10 s in 144 of 144 (``track40``) and 48 of 48 (``holdmix``), and every loss reported within 200 ms at 35 and 45 dB-Hz: in the ``loss`` suite 24 of 24 trials in each case, after bit sync (slowest 122.7 and 117.2 ms), before bit sync (121.3 and 143.8 ms) and without data bits (112.0 and 114.6 ms), and in ``lossmix`` 200 and 200 removals with data bits and 100 and 100 without (slowest 157.5, 145.6, 131.6 and 136.2 ms).
 - ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on register reads that differ from the model and from the RTL, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
-- The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,779 cycles (``trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.
+- The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,803 cycles (``trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.
 - ``make formal`` proves the tracking block's bit FIFO, crossings, handoff reservations, generation rule and engine arbiter with the cuts and assumptions listed in ``dv/formal/README.rst``. The crossings' latency, accesses and hits that start before the crossing is quiet after a reset, and the engine's time from a take to its answer (whose proof did not finish within 15 minutes) are checked in simulation only. The crossing proofs assume that each reset is held for two rising edges of both clocks, as the interface specification requires. Without that assumption the hit crossing's proof found a hit taken twice by the handoff and a second ``s_hit_ready`` after the source had withdrawn the hit, so a shorter reset pulse is outside the design's rules. A front-end reset while ``clk`` is stopped, which the specification allows with no access or hit in flight, is not in the proofs.
 - A tracking measurement after more than 2^32 ms of tracking is specified but not tested. ``MEAS_EPOCHS`` counts the epochs since the start sample, so a channel must track for 2^32 code periods, about 7.0 x 10^13 front-end cycles (49.7 days of signal). The specification gives no way to preload the sample count or a channel's epoch count, the count restarts from 0 at every front-end reset, and a start at a large sample count only leaves the channel armed until the count reaches it. ``MEAS_BITS`` wraps later still, and ``MEAS_CYCLES`` after no fewer than 2^32 samples (262 s of signal at the largest carrier step), which is also beyond a simulation run. Hits with the Doppler -32,768 and 32,767, whose steps wrap, are tested in ``trk_doppler_limits``.

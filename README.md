@@ -119,7 +119,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
 | Leakage of the state RAM macro, which has no sleep pin | none set | 0.129 mW | `make pnr PNR_BUILDS=sacq_trk` |
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
-| Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,779 cycles | `make test TESTS=trk_loop_unit` |
+| Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,803 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
 | Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 18 of 24 (21 reached track; one of the three lost was lost 11.1 s after its lock) | `make tracking` |
 | Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 144 trials | every trial | 144 of 144 | `make tracking` |
