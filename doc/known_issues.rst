@@ -27,12 +27,12 @@ name marks that test as an expected failure of ``make test``.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
-- ``test:trk_track30_short`` ``test:trk_holdmix_short``: at 30 dB-Hz the reference model keeps lock for 10 s after a hit in 18 of 24 trials (``make tracking``), against all of them, and ``trk_track30_short`` keeps 10 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 3 of those are lost later, one 11.1 s after its lock, which the trial counts as a loss because it runs for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. In ``holdmix`` (three signals on one front end, software starts with a hit's errors) the 30 dB-Hz channels keep lock in 42 of 48 trials, 47 of which reached track (``make tracking``), and ``trk_holdmix_short`` keeps 10 of 12 while its 35 dB-Hz and 50 Hz/s channels keep 12 of 12. The weak windows tested every 10 periods and the transfer of the pull-in phase average at the switch to track change the noise path of every channel after the switch, so the same seeds now keep other channels: the two losses of ``trk_track30_short`` came 3.9 and 9.7 s after the switch, not at it, and on the development seeds (70,000 to 77,999) the 30 dB-Hz hold was 211 of 240 with both rules against 204 with the windows alone (rows OW-03 and OW-06 of the design review, scratch runs of the reference model). Testing the window at ``m = 9`` only while ``bad`` is set was also measured there and kept 212 of 240, but reported one removal 205.3 ms late, so it was not taken. On the development seeds the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips.
-- ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.225 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.625 dB low at 30 dB-Hz. A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against less than 0.25 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
-- A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. In track its weak test reads the ratio of its summed in-phase and quadrature magnitudes over 20 periods every 10 periods, which a channel that holds lock at 33 dB-Hz and below meets often enough to be lost: on development seeds the software starts with ``NO_BITS`` kept lock for 10 s in 96 of 96 at 35 dB-Hz, 48 of 48 at 34 dB-Hz, 45 of 48 at 33 dB-Hz and 9 of 48 at 32 dB-Hz (row OW-03 of the design review, scratch runs of the reference model), and such a channel that fades to 30 dB-Hz is lost. At 35 dB-Hz the software starts with ``NO_BITS`` on GPS signals of ``make tracking`` reached track in 24 of 24 and kept it for 10 s in 24 of 24. No trial of ``make tracking`` measures a channel without data bits below 35 dB-Hz, or an SBAS signal with its 500 symbols per second. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
-- A channel started without any signal reaches track within ``PULL_IN_TIME`` in 7 of 48 trials (14.6%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``: pull-in within 500 ms in 196 of 200 trials (98.0%, median 269 ms), an RMS code error of 0.0137 chip and no loss in 10 s in 24 of 24 at 35 dB-Hz (48 of 48 in ``holdmix``), bit sync at the right millisecond within 2 s in 200 of 200 (slowest 1,154 ms) with no bit error in 19,024 bits, the 50 Hz/s ramp at 40 dB-Hz kept for 10 s in 144 of 144 (``track40``) and 48 of 48 (``holdmix``), and every loss reported within 200 ms at 35 and 45 dB-Hz: in the ``loss`` suite 24 of 24 trials in each case, after bit sync (slowest 122.7 and 117.2 ms), before bit sync (121.3 and 143.8 ms) and without data bits (112.0 and 114.6 ms), and in ``lossmix`` 200 and 200 removals with data bits and 100 and 100 without (slowest 157.5, 145.6, 131.6 and 136.2 ms).
+- ``test:trk_track30_short`` ``test:trk_holdmix_short``: at 30 dB-Hz the reference model keeps lock for 10 s after a hit in 18 of 24 trials (``make tracking``), against all of them, and ``trk_track30_short`` keeps 10 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 3 of those are lost later, one 11.1 s after its lock, which the trial counts as a loss because it runs for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. In ``holdmix`` (three signals on one front end, software starts with a hit's errors) the 30 dB-Hz channels keep lock in 42 of 48 trials, 47 of which reached track (``make tracking``), and ``trk_holdmix_short`` keeps 10 of 12 while its 35 dB-Hz and 50 Hz/s channels keep 12 of 12. The losses of ``trk_track30_short`` come 3.9 and 9.7 s after the switch to track, not at it, and the effect of the weak windows and of the switch transfer on the 30 dB-Hz hold is given in rows OW-03 and OW-06 of the design review. On the development seeds the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips.
+- ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.150 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.70 dB low at 30 dB-Hz (``make test TESTS=trk_cn0_short``). A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against less than 0.25 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
+- A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. In track its weak test reads the ratio of its summed in-phase and quadrature magnitudes over 20 periods every 10 periods, which a channel that holds lock at 33 dB-Hz and below meets often enough to be lost (row OW-03 of the design review gives the holds measured at 32 to 35 dB-Hz), and such a channel that fades to 30 dB-Hz is lost. At 35 dB-Hz the software starts with ``NO_BITS`` on GPS signals of ``make tracking`` reached track in 24 of 24 and kept it for 10 s in 24 of 24. No trial of ``make tracking`` measures a channel without data bits below 35 dB-Hz, or an SBAS signal with its 500 symbols per second. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
+- A channel started without any signal reaches track within ``PULL_IN_TIME`` in 7 of 48 trials (14.6%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``, with the figures given among the measured results of the README.
 - ``test:system_four_satellites_cn0_35``: the system test with every satellite at 35 dB-Hz (signal seed 7003) fails in acquisition, before any tracking loop runs. The small build's jobs (21 rows, M = 4) end in a coarse miss for all four satellites, one of them 5 samples and 155 Hz from the truth but under the threshold, so no hit crosses the port and no channel starts (0 of 4 detected, ``make test``, test ``system_four_satellites_cn0_35``). The acquisition engine's detection target is set at 40 dB-Hz, where the reference model detects 90.5% of snapshots, and one snapshot of 4 ms cannot be expected to detect at 35 dB-Hz. The test therefore says nothing about the tracking loops at 35 dB-Hz, which only the reference model's runs of ``make tracking`` measure.
 - The tracking baseband's netlist runs (``make pnr``) are two tests on the synthesized netlist without cell delays: ``tr02_tick`` (seed 306), a software start that runs about 125 ms of samples to lock with twelve measurement ticks, and ``hit_drops`` (seed 304), which offers 527 hits and makes twelve software starts but runs no dump. Bit sync, data bits, loss, a channel started from a hit and more than one tracking channel do not run through a netlist. The testbench's model is fed by monitors bound into the units, which the flat netlist lacks, so the RTL runs beside the netlist from the same pins and its monitors give the model the front-end cycle of every access and hit and the dumps, results and commits. The dumps and results that the model checks are therefore the RTL's, while the read data, ``PSLVERR``, ``PREADY``, ``s_hit_ready`` and ``irq`` that the testbench checks against the model are the netlist's, and are also compared with the RTL's in every cycle. With one register bit of the loop filter's carrier step tied to 0 in a copy of the netlist, ``tr02_tick`` failed on register reads that differ from the model and from the RTL, and with one bit of the bridge's copy of the hit's PRN tied to 0, ``hit_drops`` failed on 5. The routed netlist is not simulated.
-- The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,803 cycles (``trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.
+- The tracking testbench's cover point ``c_overrun`` is never hit and is excluded from ``make coverage``. The specification makes an overrun a fault of the design: a dump still waiting at its channel's next epoch, a result missing at its commit sample or a seeding unfinished at its start sample. The engine served twelve dumps of one cycle within 1,803 cycles (``make test TESTS=trk_loop_unit``), far inside a code period of 16,368 samples, and a start sample lies at least 8,192 samples after the start is judged, so no stimulus at the ports reaches it.
 - ``make formal`` proves the tracking block's bit FIFO, crossings, handoff reservations, generation rule and engine arbiter with the cuts and assumptions listed in ``dv/formal/README.rst``. The crossings' latency, accesses and hits that start before the crossing is quiet after a reset, and the engine's time from a take to its answer (whose proof did not finish within 15 minutes) are checked in simulation only. The crossing proofs assume that each reset is held for two rising edges of both clocks, as the interface specification requires. Without that assumption the hit crossing's proof found a hit taken twice by the handoff and a second ``s_hit_ready`` after the source had withdrawn the hit, so a shorter reset pulse is outside the design's rules. A front-end reset while ``clk`` is stopped, which the specification allows with no access or hit in flight, is not in the proofs.
 - A tracking measurement after more than 2^32 ms of tracking is specified but not tested. ``MEAS_EPOCHS`` counts the epochs since the start sample, so a channel must track for 2^32 code periods, about 7.0 x 10^13 front-end cycles (49.7 days of signal). The specification gives no way to preload the sample count or a channel's epoch count, the count restarts from 0 at every front-end reset, and a start at a large sample count only leaves the channel armed until the count reaches it. ``MEAS_BITS`` wraps later still, and ``MEAS_CYCLES`` after no fewer than 2^32 samples (262 s of signal at the largest carrier step), which is also beyond a simulation run. Hits with the Doppler -32,768 and 32,767, whose steps wrap, are tested in ``trk_doppler_limits``.

@@ -544,7 +544,7 @@ When a block closes, with ``(a, b) = (IB, QB)`` negated both when ``IB < 0``, ``
 - the dump finds a channel with data bits not synchronized, closes a block of 10 periods and has ``3 M < 2 (ABP + AB)``, with the window's in-phase sum ``IW = IBP + IB`` (``IB`` as summed) and ``M = max(2 max(MAXP, IBP + IMAX) - IW, IW - 2 min(MINP, IBP + IMIN))`` (``M`` is never negative, and ``3 M`` and ``2 (ABP + AB)`` are compared without wrap),
 - the channel has no data bits, the dump has ``m = 9`` or ``m = 19`` and ``2 (IHP + IH) < 3 (QHP + QH)`` after this dump's window step (compared without wrap).
 
-A channel without data bits uses ``IH`` and ``QH`` for sums over the halves of 10 periods from ``m = 0`` to ``m = 9`` and from ``m = 10`` to ``m = 19``, and never copies block sums into them: a dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Every dump with ``m = 9`` or ``m = 19``, in pull-in or in track, then keeps ``IH`` and ``QH`` as ``IHP`` and ``QHP``, at the same widths, so that the test spans the window of 20 periods formed by the half and the half before it. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. A weak dump sets ``bad``, which holds until the filter has come back below ``LOSS_THRESHOLD``, so noise that makes most windows weak keeps ``loss_count`` rising. Noise passes a window in about one case of nine before synchronization and one of twenty without data bits, and noise that the PLL follows holds ``u`` below an eighth of a turn, so two blocks that pass can bring the filter back below ``LOSS_THRESHOLD``. The windows are therefore tested every 10 periods and overlap by half, so that ``bad`` clears only after two windows in a row pass. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
+A channel without data bits uses ``IH`` and ``QH`` for sums over the halves of 10 periods from ``m = 0`` to ``m = 9`` and from ``m = 10`` to ``m = 19``, and never copies block sums into them: a dump with ``m = 0`` or ``m = 10`` sets ``IH = |IP|`` and ``QH = |QP|``, and every other dump adds ``|IP|`` to ``IH`` and ``|QP|`` to ``QH``. The window step acts before the weak test of the same dump. Every dump with ``m = 9`` or ``m = 19``, in pull-in or in track, then keeps ``IH`` and ``QH`` as ``IHP`` and ``QHP``, at the same widths, so that the test spans the window of 20 periods formed by the half and the half before it. Then ``ok = LF' < LOCK_THRESHOLD x 2^14`` and ``bad = LF' > LOSS_THRESHOLD x 2^14``. Dumps that close no block keep ``LF``, ``ok`` and ``bad``. ``PHASE_LOCK`` is ``ok``. The filter starts at a quarter turn, so a channel needs several blocks in phase before ``ok`` is set, and noise alone holds ``u`` near an eighth of a turn on average. ``LOCK_THRESHOLD`` must be below ``LOSS_THRESHOLD`` for the two to form a hysteresis. The 20-period blocks of a synchronized channel come half as often, and ``SYNC_SHIFT`` sets their own time constant, so that a loss is seen quickly. Noise spreads ``u`` evenly over a quarter turn, so the angle alone tells a lost signal from a weak one only after several blocks. A whole data bit whose in-phase sum is below half its summed magnitudes is noise or lies more than 60 degrees off in phase, so that test sets the filter to a quarter turn at once. Before synchronization any 20 consecutive periods hold at most one bit edge, at an unknown period. ``M`` is the largest in-phase sum that a sign change after any one period of the window gives, so it keeps the whole amplitude of the window wherever the edge falls, and the test can take two thirds. Without data bits the sign of the prompt over a window is not known, so the window compares the summed magnitudes of the in-phase and quadrature prompts, whose ratio noise holds near one. Both tests span 20 periods because a signal that holds lock meets them over ten periods often enough to be lost, at 30 dB-Hz before synchronization and at 33 dB-Hz without data bits. A weak dump sets ``bad``, which holds until the filter has come back below ``LOSS_THRESHOLD``, so noise that makes most windows weak keeps ``loss_count`` rising. Noise passes a window in about one case of nine before synchronization and one of twenty without data bits, and noise that the PLL follows holds ``u`` below an eighth of a turn, so two blocks that pass can bring the filter back below ``LOSS_THRESHOLD``. The windows are therefore tested every 10 periods and overlap by half, so that at the reset ``LOCK_CFG`` ``bad`` clears only after two windows in a row pass. The tests run only in track, so they never delay a pull-in. A channel without data bits judges 1 ms blocks, whose phase error at 30 dB-Hz is larger than ``LOCK_THRESHOLD`` on average, so such channels lock only at higher C/N0, and a carrier 500 Hz off reads as in phase for them.
 
 In pull-in, ``pull_ms`` increases by one (saturating at 65,535), and ``lock_count`` increases by one when ``ok`` and returns to 0 otherwise. When ``lock_count`` reaches ``LOCK_TIME`` the mode becomes track (``lock_count`` and ``loss_count`` return to 0). Otherwise, when ``pull_ms`` reaches ``PULL_IN_TIME``, the channel is lost. In track, ``loss_count`` increases by one when ``bad`` and decreases by one, down to 0, otherwise, and the channel is lost when it reaches ``LOSS_TIME``. Every counter saturates at 65,535, "reaches" means "is at least", and a register value of 0 for these times acts as 1.
 

@@ -43,7 +43,7 @@ This is release 1.1, which holds two blocks: the acquisition engine in its small
 The tracking baseband `sacq_trk` has these features:
 
 - Twelve channels, each with a 32-bit carrier NCO and the acquisition engine's 3-bit tables, a 32-bit code NCO at a nominal step of 2^28, a G1/G2 generator whose G2 initial state selects any GPS, SBAS or QZSS L1 C/A code, early, prompt and late replicas half a chip apart and six 18-bit accumulators dumped at every code epoch.
-- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds), a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, with tests in track over each data bit and, before bit sync and without data bits, over 20 ms windows that report a removed signal, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
+- One loop engine for all channels, with a CORDIC of one step a cycle and one multiplier: a Costas PLL with FLL assistance in pull-in (over the whole turn for its first milliseconds) whose average phase error of pull-in moves into the frequency at the switch to track, a carrier-aided normalized early-minus-late DLL, lock and loss detection on the phase of prompt sums integrated over 10 ms blocks and then over each data bit, with tests in track over each data bit and, before bit sync and without data bits, over 20 ms windows tested every 10 ms that report a removed signal, a histogram bit synchronizer, 20 ms data bits into a 32-entry bit FIFO, and C/N0 in 0.25 dB-Hz steps from an estimator whose noise bias is removed by a constant table. Its per-channel state lives in one single-port RAM.
 - Results commit exactly 4,096 samples after the epoch they came from, so every value software sees depends on the samples alone, and a generation number per channel discards the results of a stopped channel.
 - A handoff that checks each hit's PRN and age, takes the lowest idle channel and steps the hit's code epoch to a start sample at the Doppler-scaled code period, and software starts and stops by register.
 - Measurement ticks that latch every channel's code phase, epoch and bit counts, carrier cycles and phase, with the tick's sample count.
