@@ -365,7 +365,8 @@ void pull_in(const Options& options) {
   report("pull-in: locked within 500 ms (%)", 100.0 * locked / trials, ">= 95", locked >= 0.95 * trials);
 }
 
-// lock kept for the 10 s after lock at the given C/N0 and Doppler rate
+// lock kept for the 10 s after lock at the given C/N0 and Doppler rate; a loss later than that is
+// outside the figure and does not fail the trial
 void hold(const Options& options, double cn0, double rate, const char* name, int default_trials) {
   const int trials = options.count ? options.count : default_trials;
   int kept = 0, locked = 0;
@@ -378,8 +379,9 @@ void hold(const Options& options, double cn0, double rate, const char* name, int
        },
        [&](Bench& bench, int index, const Plan& plan) {
          const ChannelLog& log = bench.logs()[index];
-         const bool ok = log.lock_sample >= 0 && log.loss_sample < 0 &&
-                         bench.count() >= static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
+         const uint64_t held = static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
+         const bool ok = log.lock_sample >= 0 && bench.count() >= held &&
+                         (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held);
          if (ok) ++kept;
          if (log.lock_sample >= 0) ++locked;
          if (options.verbose)
@@ -613,8 +615,10 @@ void hold_no_bits(const Options& options, uint64_t seed) {
        },
        [&](Bench& bench, int index, const Plan& plan) {
          const ChannelLog& log = bench.logs()[index];
+         const uint64_t held = static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
          if (log.lock_sample >= 0) ++locked;
-         if (log.lock_sample >= 0 && log.loss_sample < 0 && bench.count() >= static_cast<uint64_t>(log.lock_sample) + 10000 * kMs)
+         if (log.lock_sample >= 0 && bench.count() >= held &&
+             (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held))
            ++kept;
          if (options.verbose)
            std::printf("no bits 35 dB-Hz prn %d: lock %.0f ms loss %.0f ms\n", plan.satellite.prn,
