@@ -27,7 +27,7 @@ name marks that test as an expected failure of ``make test``.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
 - One run of ``random_large_s3`` on a heavily loaded machine ended with exit status 2 and an empty simulator log, with no message from the simulator or from make. Its rerun, and the same test in the continuous-integration run, passed with identical figures. The cause was not found.
-- ``test:trk_track30_short`` ``test:trk_holdmix_short``: at 30 dB-Hz the reference model keeps lock for 10 s after a hit in 18 of 24 trials (``make tracking``), against all of them, and ``trk_track30_short`` keeps 10 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 3 of those are lost later, one 11.1 s after its lock, which the trial counts as a loss because it runs for ``PULL_IN_TIME`` plus 10 s so that a late lock still has its 10 s. In ``holdmix`` (three signals on one front end, software starts with a hit's errors) the 30 dB-Hz channels keep lock in 42 of 48 trials, 47 of which reached track (``make tracking``), and ``trk_holdmix_short`` keeps 10 of 12 while its 35 dB-Hz and 50 Hz/s channels keep 12 of 12. The losses of ``trk_track30_short`` come 3.9 and 9.7 s after the switch to track, not at it, and the effect of the weak windows and of the switch transfer on the 30 dB-Hz hold is given in rows OW-03 and OW-06 of the design review. On the development seeds the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips.
+- ``test:trk_track30_short`` ``test:trk_holdmix_short``: at 30 dB-Hz the reference model keeps lock for 10 s after a hit in 19 of 24 trials (``make tracking``), against all of them, and ``trk_track30_short`` keeps 10 of 12. 21 of the 24 reach track within ``PULL_IN_TIME`` and 2 of those are lost within 10 s of their lock. In ``holdmix`` (three signals on one front end, software starts with a hit's errors) the 30 dB-Hz channels keep lock in 42 of 48 trials, 47 of which reached track (``make tracking``), and ``trk_holdmix_short`` keeps 10 of 12 while its 35 dB-Hz and 50 Hz/s channels keep 12 of 12. The losses of ``trk_track30_short`` come 3.9 and 9.7 s after the switch to track, not at it, and the effect of the weak windows and of the switch transfer on the 30 dB-Hz hold is given in rows OW-03 and OW-06 of the design review. On the development seeds the channels that never reached track had their phase lock broken by the 1 ms FLL, which is noisy at 30 dB-Hz at its 10 Hz pull-in gain, and the losses followed runs of half-cycle slips.
 - ``test:trk_cn0_short``: the 1 s mean of ``CN0`` is within 1 dB for 189 of 192 channels from 30 to 45 dB-Hz (``make tracking``), one 30 dB-Hz channel does not track from 2 to 3 s, and the worst tracking channel is 1.150 dB off (at 32 dB-Hz, 1.08 dB at 45 dB-Hz). The short run at 30 and 45 dB-Hz has 2 of 24 channels outside, the worst 3.70 dB low at 30 dB-Hz (``make test TESTS=trk_cn0_short``). A channel that reaches track late at 30 dB-Hz spends part of the estimate's 256-dump windows out of phase and reads low, and at 44 and 45 dB-Hz the estimates read 0.5 to 0.6 dB low on average against less than 0.25 dB from 33 to 40 dB-Hz, an error that depends on the level and that one ``CN0_OFFSET`` cannot remove. ``CN0_LOG`` of 8, 9 and 10 at the reset offset were tried on the development seeds and left 4, 4 and 5 of 192 channels outside.
 - A channel without data bits (SBAS hits and software starts with ``NO_BITS``) judges lock on 1 ms blocks, whose mean phase error at 30 dB-Hz lies above ``LOCK_THRESHOLD``, so such a channel locks only at higher C/N0, and a carrier 500 Hz off reads as in phase for it. In track its weak test reads the ratio of its summed in-phase and quadrature magnitudes over 20 periods every 10 periods, which a channel that holds lock at 33 dB-Hz and below meets often enough to be lost (row OW-03 of the design review gives the holds measured at 32 to 35 dB-Hz), and such a channel that fades to 30 dB-Hz is lost. At 35 dB-Hz the software starts with ``NO_BITS`` on GPS signals of ``make tracking`` reached track in 24 of 24 and kept it for 10 s in 24 of 24. No trial of ``make tracking`` measures a channel without data bits below 35 dB-Hz, or an SBAS signal with its 500 symbols per second. The C/N0 estimate of every channel reads low by ``20 log10(cos phi)`` under a phase error ``phi`` (0.46 dB at the 18 degrees of a 50 Hz/s ramp), which the 30 to 45 dB-Hz trials, all static, do not see.
 - A channel started without any signal reaches track within ``PULL_IN_TIME`` in 7 of 48 trials (14.6%, ``make tracking``), because the 150 ms ``LOCK_TIME`` that holds the pull-in at 35 dB-Hz to 98% lets the lock filter of noise alone dip below ``LOCK_THRESHOLD`` for long enough. With 200 ms it was 2 of 48 on the development seeds, but pull-in within 500 ms fell to 94.5% there. The other tracking targets are met by ``make tracking``, with the figures given among the measured results of the README.

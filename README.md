@@ -121,7 +121,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
 | Dumps of twelve channels with their epochs in one cycle, each closing a lock block and making a C/N0 estimate, served by the loop engine | within 3,072 cycles (three quarters of 4,096) | 1,803 cycles | `make test TESTS=trk_loop_unit` |
 | Pull-in at 35 dB-Hz, code error up to 3 samples, Doppler error up to 250 Hz, 200 trials | track within 500 ms in 95% | 98.0% (196 of 200), median 269 ms, 95th percentile 469 ms | `make tracking` |
-| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 18 of 24 (21 reached track; one of the three lost was lost 11.1 s after its lock) | `make tracking` |
+| Lock kept for 10 s at 30 dB-Hz, 24 trials | every trial | 19 of 24 (21 reached track) | `make tracking` |
 | Lock kept for 10 s at 40 dB-Hz with 50 Hz/s, 144 trials | every trial | 144 of 144 | `make tracking` |
 | Lock kept for 10 s with three signals on one front end and software starts with a hit's errors (`holdmix`), 48 trials each: 30 dB-Hz, 40 dB-Hz with 50 Hz/s, and no loss at 35 dB-Hz | every trial | 42 of 48 at 30 dB-Hz (47 reached track), 48 of 48 at 40 dB-Hz, 48 of 48 at 35 dB-Hz | `make tracking` |
 | RMS code tracking error at 35 dB-Hz | at most 0.05 chip | 0.0137 chip | `make tracking` |
