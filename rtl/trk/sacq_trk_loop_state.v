@@ -26,9 +26,15 @@ module sacq_trk_loop_state (
     ih,
     qh,
     ab,
-    iw,
     imax,
     imin,
+    ibp,
+    maxp,
+    minp,
+    abp,
+    ihp,
+    qhp,
+    average,
     pull,
     mode_count,
     track,
@@ -58,9 +64,12 @@ module sacq_trk_loop_state (
     ih_next,
     qh_next,
     ab_next,
-    iw_next,
     imax_next,
     imin_next,
+    prior_block_write,
+    prior_half_write,
+    average_write,
+    average_next,
     lf_write,
     lf_next,
     ok_next,
@@ -94,11 +103,11 @@ module sacq_trk_loop_state (
 
   localparam integer CHANNEL_W = TRK_CHANNEL_W;
 
-  // state RAM: ten 64-bit words per channel, words 0 to 7 at {channel, word},
-  // word 8 at 96 + channel and word 9 at 112 + channel, in one 128 x 64 macro
-  localparam integer RAM_DEPTH = 128;
-  localparam integer RAM_ADDR_W = 7;
-  localparam integer WORDS = 10;
+  // state RAM: twelve 64-bit words per channel, word w of channel c at 16 c + w,
+  // in one 256 x 64 macro
+  localparam integer RAM_DEPTH = 256;
+  localparam integer RAM_ADDR_W = CHANNEL_W + WORD_W;
+  localparam integer WORDS = 12;
   localparam integer STATE_W = WORDS * RAM_WIDTH;
   localparam integer READ_LATENCY = 3;
   localparam integer LAST_WORD_INDEX = WORDS - 1;
@@ -134,12 +143,19 @@ module sacq_trk_loop_state (
   localparam integer CN0_LSB = CN0_COUNT_LSB + COUNT_CN0_W;
   localparam integer IMAX_LSB = CN0_LSB + CN0_W;
   localparam integer IMIN_LSB = IMAX_LSB + PREFIX_W;
-  // the histogram fills the top of the state, and the bits between IMIN and it are spare
+  localparam integer MAXP_LSB = IMIN_LSB + PREFIX_W;
+  localparam integer MINP_LSB = MAXP_LSB + PREFIX_W;
+  localparam integer ABP_LSB = MINP_LSB + PREFIX_W;
+  localparam integer IHP_LSB = ABP_LSB + BLOCK_SUM_W;
+  localparam integer QHP_LSB = IHP_LSB + BLOCK_SUM_W;
+  localparam integer AVERAGE_LSB = QHP_LSB + BLOCK_SUM_W;
+  localparam integer SPARE_LSB = AVERAGE_LSB + AVERAGE_W;
+  // the histogram fills the top of the state, and the bits between the average and it are spare
   localparam integer HIST_LSB = STATE_W - MS_PER_BIT * HIST_W;
 
-  // IW is used only before bit sync and bit_sum only after it, and the data
-  // bit step loads bit_sum before its first use, so the two share their bits
-  localparam integer IW_LSB = BIT_SUM_LSB;
+  // IBP is used only before bit sync and bit_sum only after it, and the data
+  // bit step loads bit_sum before its first use, so they share bits
+  localparam integer IBP_LSB = BIT_SUM_LSB;
 
   input wire fe_gclk;
   input wire fe_rst_n;
@@ -170,9 +186,15 @@ module sacq_trk_loop_state (
   output wire [BLOCK_SUM_W-1:0] ih;
   output wire [BLOCK_SUM_W-1:0] qh;
   output wire [BLOCK_SUM_W-1:0] ab;
-  output wire [BLOCK_SUM_W-1:0] iw;
   output wire [PREFIX_W-1:0] imax;
   output wire [PREFIX_W-1:0] imin;
+  output wire [BLOCK_SUM_W-1:0] ibp;
+  output wire [PREFIX_W-1:0] maxp;
+  output wire [PREFIX_W-1:0] minp;
+  output wire [BLOCK_SUM_W-1:0] abp;
+  output wire [BLOCK_SUM_W-1:0] ihp;
+  output wire [BLOCK_SUM_W-1:0] qhp;
+  output wire [AVERAGE_W-1:0] average;
   output wire [COUNTER_W-1:0] pull;
   output wire [COUNTER_W-1:0] mode_count;
   output wire track;
@@ -204,9 +226,12 @@ module sacq_trk_loop_state (
   input wire [BLOCK_SUM_W-1:0] ih_next;
   input wire [BLOCK_SUM_W-1:0] qh_next;
   input wire [BLOCK_SUM_W-1:0] ab_next;
-  input wire [BLOCK_SUM_W-1:0] iw_next;
   input wire [PREFIX_W-1:0] imax_next;
   input wire [PREFIX_W-1:0] imin_next;
+  input wire prior_block_write;
+  input wire prior_half_write;
+  input wire average_write;
+  input wire [AVERAGE_W-1:0] average_next;
   input wire lf_write;
   input wire [LOCK_FILTER_W-1:0] lf_next;
   input wire ok_next;
@@ -234,6 +259,13 @@ module sacq_trk_loop_state (
   input wire cn0_write;
   input wire [CN0_W-1:0] cn0_next;
 
+  // the fields must end below the histogram, and IBP must fit the bits of bit_sum
+  generate
+    if (SPARE_LSB > HIST_LSB || BLOCK_SUM_W > BIT_SUM_W) begin : g_layout_overlap
+      sacq_trk_loop_state_overlap u_overlap ();
+    end
+  endgenerate
+
   reg [STATE_W-1:0] loop_reg;
 
   // field views
@@ -249,9 +281,15 @@ module sacq_trk_loop_state (
   assign ih = loop_reg[IH_LSB+:BLOCK_SUM_W];
   assign qh = loop_reg[QH_LSB+:BLOCK_SUM_W];
   assign ab = loop_reg[AB_LSB+:BLOCK_SUM_W];
-  assign iw = loop_reg[IW_LSB+:BLOCK_SUM_W];
   assign imax = loop_reg[IMAX_LSB+:PREFIX_W];
   assign imin = loop_reg[IMIN_LSB+:PREFIX_W];
+  assign ibp = loop_reg[IBP_LSB+:BLOCK_SUM_W];
+  assign maxp = loop_reg[MAXP_LSB+:PREFIX_W];
+  assign minp = loop_reg[MINP_LSB+:PREFIX_W];
+  assign abp = loop_reg[ABP_LSB+:BLOCK_SUM_W];
+  assign ihp = loop_reg[IHP_LSB+:BLOCK_SUM_W];
+  assign qhp = loop_reg[QHP_LSB+:BLOCK_SUM_W];
+  assign average = loop_reg[AVERAGE_LSB+:AVERAGE_W];
   assign pull = loop_reg[PULL_LSB+:COUNTER_W];
   assign mode_count = loop_reg[MODE_COUNT_LSB+:COUNTER_W];
   assign track = loop_reg[TRACK_BIT];
@@ -324,8 +362,7 @@ module sacq_trk_loop_state (
 
   // state RAM port
   wire [WORD_W-1:0] access_word = write_issue ? write_word : read_word_reg;
-  wire [RAM_ADDR_W-1:0] access_addr = access_word[3] ? {2'b11, access_word[0], channel} :
-      {channel[CHANNEL_W-1:0], access_word[2:0]};
+  wire [RAM_ADDR_W-1:0] access_addr = {channel, access_word};
   localparam integer WORDS_PAD = 1 << WORD_W;
   wire [WORDS_PAD*RAM_WIDTH-1:0] words_padded = {
     {((WORDS_PAD - WORDS) * RAM_WIDTH) {1'b0}}, loop_reg
@@ -381,6 +418,9 @@ module sacq_trk_loop_state (
     if (w_write) begin
       loop_reg[W_LSB+:FREQ_W] <= w_next;
     end
+    if (average_write) begin
+      loop_reg[AVERAGE_LSB+:AVERAGE_W] <= average_next;
+    end
     if (block_write) begin
       loop_reg[BLOCK_BIT] <= block_active_next;
       loop_reg[IB_LSB+:BLOCK_SUM_W] <= ib_next;
@@ -388,7 +428,6 @@ module sacq_trk_loop_state (
       loop_reg[IH_LSB+:BLOCK_SUM_W] <= ih_next;
       loop_reg[QH_LSB+:BLOCK_SUM_W] <= qh_next;
       loop_reg[AB_LSB+:BLOCK_SUM_W] <= ab_next;
-      loop_reg[IW_LSB+:BLOCK_SUM_W] <= iw_next;
       loop_reg[IMAX_LSB+:PREFIX_W] <= imax_next;
       loop_reg[IMIN_LSB+:PREFIX_W] <= imin_next;
     end
@@ -396,6 +435,17 @@ module sacq_trk_loop_state (
       loop_reg[LF_LSB+:LOCK_FILTER_W] <= lf_next;
       loop_reg[OK_BIT] <= ok_next;
       loop_reg[BAD_BIT] <= bad_next;
+    end
+    // the closing half becomes the earlier half of the next window
+    if (prior_block_write) begin
+      loop_reg[IBP_LSB+:BLOCK_SUM_W] <= loop_reg[IB_LSB+:BLOCK_SUM_W];
+      loop_reg[MAXP_LSB+:PREFIX_W]   <= loop_reg[IMAX_LSB+:PREFIX_W];
+      loop_reg[MINP_LSB+:PREFIX_W]   <= loop_reg[IMIN_LSB+:PREFIX_W];
+      loop_reg[ABP_LSB+:BLOCK_SUM_W] <= loop_reg[AB_LSB+:BLOCK_SUM_W];
+    end
+    if (prior_half_write) begin
+      loop_reg[IHP_LSB+:BLOCK_SUM_W] <= loop_reg[IH_LSB+:BLOCK_SUM_W];
+      loop_reg[QHP_LSB+:BLOCK_SUM_W] <= loop_reg[QH_LSB+:BLOCK_SUM_W];
     end
     if (prompt_write) begin
       loop_reg[IPP_LSB+:ACC_W] <= ipp_next;
