@@ -111,11 +111,11 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +244.5 ps / +586.3 ps (85,850 cells) | `make synth` |
-| Cells after layout (without fill and tap cells), area, macros | none set | 90,149 cells, 12,703 um2, 1 macro (fakeram7_128x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst setup slack after layout, WC / BC corner | 0 or more | +331.9 / +448.3 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Worst hold slack after layout, WC / BC corner | 0 or more | +59.8 / +15.5 ps | `make pnr PNR_BUILDS=sacq_trk` |
-| Routed nets and router DRC violations | all routed, none | 94,327 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack before repair, `clk` at 2,777 ps / `fe_clk` at 61,095 ps | 0 or more | +242.0 ps / +564.4 ps (86,693 cells) | `make synth` |
+| Cells after layout (without fill and tap cells), area, macros | none set | 91,630 cells, 13,213 um2, 1 macro (fakeram_256x64, the loop engine's state RAM) | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst setup slack after layout, WC / BC corner | 0 or more | +365.9 / +459.9 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Worst hold slack after layout, WC / BC corner | 0 or more | +59.6 / +16.7 ps | `make pnr PNR_BUILDS=sacq_trk` |
+| Routed nets and router DRC violations | all routed, none | 95,965 nets, none unrouted, 0 violations | `make pnr PNR_BUILDS=sacq_trk` |
 | Routed netlist against its RTL | proved equal | proved equal (the macro compared at its pins) | `make pnr PNR_BUILDS=sacq_trk` |
 | Leakage of the state RAM macro, which has no sleep pin | none set | 0.129 mW | `make pnr PNR_BUILDS=sacq_trk` |
 | `tr02_tick` and `hit_drops` tests on the synthesized netlist from an unknown state, outputs against the model and the RTL, control outputs known after reset | passes | both pass (123 dumps and results and 12 ticks / 527 hits, no mismatch) | `make pnr PNR_BUILDS=sacq_trk` |
@@ -131,7 +131,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 | Loss reported within 200 ms of the switch-off from a channel in track, 24 trials at 35 / 45 dB-Hz each: after bit sync, before bit sync, without data bits | every trial | 24 of 24 in every case, slowest 122.7 / 117.2 ms after bit sync, 121.3 / 143.8 ms before it, 112.0 / 114.6 ms without data bits | `make tracking` |
 | Loss reported within 200 ms with six signals on one front end, each removed 20 to 120 ms after its channel reaches track (`lossmix`), 200 removals before bit sync with data bits and 100 without at 35 / 45 dB-Hz each | every removal | 200 / 200 with data bits (slowest 157.5 / 145.6 ms), 100 / 100 without (slowest 131.6 / 136.2 ms) | `make tracking` |
 | No loss in 10 s at 35 dB-Hz, 24 trials | every trial | 24 of 24 | `make tracking` |
-| Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,389 of 15,262) | `make power` |
+| Engine clock enable over its cycles with a request or a result, `trk_power` | at most 105% | 100.8% (15,639 of 15,512) | `make power` |
 | Clock edges of idle channels, `trk_power` | none | none in 9,233,833 idle-channel cycles | `make power` |
 | State RAM sleep input low with no channel busy and the engine idle, `trk_power` | never | none of 15,850 cycles (the macro itself has no sleep pin) | `make power` |
 | Channels that reach track with no signal, 48 trials | none set | 7 of 48 (14.6%) | `make tracking` |
@@ -140,7 +140,7 @@ The tracking baseband's own targets are those of its specification. Its statisti
 
 Every transform output, row result, fine command and result, and record of the top-level tests matches the bit-exact reference model. The misses above are listed in `doc/known_issues.rst` with their causes. `make pnr` runs outside continuous integration and lays out each build whole, from `syn/config.mk` and `syn/constraints.sdc`, because the router takes even the large build through in about 13 minutes on four cores. The reduced sizes that the requirements allow past 40,000 cells are therefore not used.
 
-The tracking baseband, with 85,850 cells after synthesis and 90,149 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about three minutes on four cores.
+The tracking baseband, with 86,693 cells after synthesis and 91,630 after layout, is also past 40,000 cells, and `make pnr` lays it out whole as well, from the same `syn/config.mk` with `syn/constraints_trk.sdc`, because its layout takes about three minutes on four cores.
 
 ## Repository
 
