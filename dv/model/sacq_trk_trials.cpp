@@ -365,6 +365,13 @@ void pull_in(const Options& options) {
   report("pull-in: locked within 500 ms (%)", 100.0 * locked / trials, ">= 95", locked >= 0.95 * trials);
 }
 
+// the channel read track and was not lost in the 10 s that followed, all of which the run saw
+bool kept_ten_seconds(const Bench& bench, const ChannelLog& log) {
+  if (log.lock_sample < 0) return false;
+  const uint64_t held = static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
+  return bench.count() >= held && (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held);
+}
+
 // lock kept for the 10 s after lock at the given C/N0 and Doppler rate; a loss later than that is
 // outside the figure and does not fail the trial
 void hold(const Options& options, double cn0, double rate, const char* name, int default_trials) {
@@ -379,10 +386,7 @@ void hold(const Options& options, double cn0, double rate, const char* name, int
        },
        [&](Bench& bench, int index, const Plan& plan) {
          const ChannelLog& log = bench.logs()[index];
-         const uint64_t held = static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
-         const bool ok = log.lock_sample >= 0 && bench.count() >= held &&
-                         (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held);
-         if (ok) ++kept;
+         if (kept_ten_seconds(bench, log)) ++kept;
          if (log.lock_sample >= 0) ++locked;
          if (options.verbose)
            std::printf("%s prn %d: lock %.0f ms loss %.0f ms\n", name, plan.satellite.prn,
@@ -615,11 +619,8 @@ void hold_no_bits(const Options& options, uint64_t seed) {
        },
        [&](Bench& bench, int index, const Plan& plan) {
          const ChannelLog& log = bench.logs()[index];
-         const uint64_t held = static_cast<uint64_t>(log.lock_sample) + 10000 * kMs;
          if (log.lock_sample >= 0) ++locked;
-         if (log.lock_sample >= 0 && bench.count() >= held &&
-             (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held))
-           ++kept;
+         if (kept_ten_seconds(bench, log)) ++kept;
          if (options.verbose)
            std::printf("no bits 35 dB-Hz prn %d: lock %.0f ms loss %.0f ms\n", plan.satellite.prn,
                        log.lock_sample < 0 ? -1.0 : ms_since(log.lock_sample, log.start_sample),
@@ -811,9 +812,7 @@ void hold_mix(const Options& options) {
     auto judge = [&](Bench& bench, int index, const Plan& plan) {
       Class& kind = classes[index];
       const ChannelLog& log = bench.logs()[index];
-      const uint64_t held = static_cast<uint64_t>(log.lock_sample) + hold;
-      const bool pass = log.lock_sample >= 0 && bench.count() >= held &&
-                        (log.loss_sample < 0 || static_cast<uint64_t>(log.loss_sample) >= held);
+      const bool pass = kept_ten_seconds(bench, log);
       ++kind.trials;
       if (log.lock_sample >= 0) ++kind.locked;
       if (pass) ++kind.kept;
