@@ -94,7 +94,7 @@ Each figure names the make target that measured it. The targets are the customer
 | Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
-| Line and branch coverage of the RTL (both blocks) over the simulator tests, and the cover points | at least 90% each | 99.5% of lines (4,508 of 4,531), 99.2% of branches (2,534 of 2,555), no line exclusions. The acquisition builds alone: 99.5% (2,832 of 2,845) and 99.4% (1,485 of 1,494), the tracking baseband alone: 99.4% (1,676 of 1,686) and 98.9% (1,049 of 1,061). 40 of 41 cover points hit (22 of the acquisition engine, 18 of the tracking baseband), the tracking point `c_overrun` excluded because no stimulus at the ports can cause an overrun | `make coverage` |
+| Line and branch coverage of the RTL (both blocks) over the simulator tests, and the cover points | at least 90% each | 99.5% of lines (4,531 of 4,554), 99.2% of branches (2,543 of 2,563), no line exclusions. The acquisition builds alone: 99.5% (2,832 of 2,845) and 99.4% (1,485 of 1,494), the tracking baseband alone: 99.4% (1,699 of 1,709) and 99.0% (1,058 of 1,069). 40 of 41 cover points hit (22 of the acquisition engine, 18 of the tracking baseband), the tracking point `c_overrun` excluded because no stimulus at the ports can cause an overrun | `make coverage` |
 | Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
 | Drawn mutants (deliberate test bugs), 30 rows of the acquisition engine and 30 of the tracking baseband | every one killed, proved equivalent or waived (at most two per block) | acquisition engine 25 killed, 3 proved equivalent, 2 waived; tracking baseband 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +148.3 ps / +127.5 ps | `make synth` |
