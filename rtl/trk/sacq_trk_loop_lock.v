@@ -344,13 +344,6 @@ module sacq_trk_loop_lock (
   };
 
   // a weak block in track restarts the filter at a quarter turn
-  wire [BLOCK_SUM_W-1:0] ib_magnitude = ib[BLOCK_SUM_W-1] ? -ib : ib;
-  wire [WEAK_W-1:0] ab_weak = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ab};
-  wire [WEAK_W-1:0] bit_weak_sum = {{(WEAK_W - BLOCK_SUM_W) {1'b0}}, ib_magnitude} * BIT_FACTOR;
-
-  // window of the closing block and the block before it, with IW = IBP + IB and the
-  // largest in-phase sum of one sign change M = max(2 max(MAXP, IBP + IMAX) - IW,
-  // IW - 2 min(MINP, IBP + IMIN)); minp and imin are magnitudes
   function [WEAK_W-1:0] signed_weak;
     input [BLOCK_SUM_W-1:0] value;
     begin
@@ -372,6 +365,13 @@ module sacq_trk_loop_lock (
     end
   endfunction
 
+  wire [BLOCK_SUM_W-1:0] ib_magnitude = ib[BLOCK_SUM_W-1] ? -ib : ib;
+  wire [WEAK_W-1:0] ab_weak = unsigned_weak(ab);
+  wire [WEAK_W-1:0] bit_weak_sum = unsigned_weak(ib_magnitude) * BIT_FACTOR;
+
+  // window of the closing block and the block before it, with IW = IBP + IB and the
+  // largest in-phase sum of one sign change M = max(2 max(MAXP, IBP + IMAX) - IW,
+  // IW - 2 min(MINP, IBP + IMIN)); minp and imin are magnitudes
   wire [WEAK_W-1:0] ibp_weak = signed_weak(ibp);
   wire [WEAK_W-1:0] window_sum = ibp_weak + signed_weak(ib);
   wire [WEAK_W-1:0] earlier_high = prefix_weak(maxp);
