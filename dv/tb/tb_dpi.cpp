@@ -137,12 +137,18 @@ int register_address(const std::string& name) {
 }
 
 // signal prn P delay D doppler F cn0 C [phase X] [edge N] [signs + - ...] [nodata]
+// signal cw doppler F cn0 C [phase X]
 bool parse_signal(std::istringstream& words, sacq::SignalSpec& spec, std::string& error) {
   std::string key;
   bool have_prn = false;
+  bool carrier = false;
   while (words >> key) {
     if (key == "nodata") {
       spec.data = false;
+      continue;
+    }
+    if (key == "cw") {
+      carrier = true;
       continue;
     }
     if (key == "signs") {
@@ -179,6 +185,14 @@ bool parse_signal(std::istringstream& words, sacq::SignalSpec& spec, std::string
       error = "unknown signal field " + key;
       return false;
     }
+  }
+  // a constant code without data bits leaves the bare carrier
+  if (carrier) {
+    if (have_prn) error = "a cw signal takes no prn";
+    spec.code.assign(sacq::kCodeLength, 0);
+    spec.data = false;
+    spec.code_delay = 0.0;
+    return !have_prn;
   }
   if (!have_prn) error = "signal without prn";
   return have_prn;

@@ -253,20 +253,27 @@ task expect_sat(input int job, input int flags);
         "case job %0d: the model's saturation flags 0x%02h, the test needs 0x%02h", job, seen, flags));
 endtask
 
-// after a drain, SAT_FLAGS holds the flags of the jobs since the last check, and is then cleared
+// after a drain, SAT_FLAGS holds the flags of the jobs since the last check and IRQ_STATUS.SATURATION
+// is set if any of them saturated. Both are then cleared, so a later check covers the later jobs only
 int sat_first = 0;
-int sat_seen = 0;
 
 task check_sat_flags();
   int expected;
+  logic [31:0] status;
   expected = 0;
   check(record_queue.size() == 0, $sformatf(
         "sat_flags with %0d records outstanding", record_queue.size()));
   for (int i = sat_first; i < case_jobs.size(); i++) expected |= tb_job_sat_flags(case_jobs[i]);
   apb_expect(REG_SAT_FLAGS, expected);
-  sat_seen |= expected;
+  apb_read(REG_IRQ_STATUS, status);
+  check(status[6] === (expected != 0), $sformatf(
+        "IRQ_STATUS 0x%02h at sat_flags, SAT_FLAGS expected 0x%02h", status, expected));
+
   apb_write(REG_SAT_FLAGS, 32'h3f);
+  apb_write(REG_IRQ_STATUS, 32'h40);
   apb_expect(REG_SAT_FLAGS, 0);
+  apb_read(REG_IRQ_STATUS, status);
+  check(status[6] === 1'b0, $sformatf("IRQ_STATUS 0x%02h after W1C of SATURATION", status));
   sat_first = case_jobs.size();
 endtask
 
@@ -299,9 +306,8 @@ task test_case();
   apb_expect(REG_ERROR_FLAGS, 0);
   apb_read(REG_IRQ_STATUS, data);
   check(data[0] && data[1] && data[2] && !data[3] && !data[4] && !data[5] &&
-          data[6] == ((sat_expected | sat_seen) != 0),
-        $sformatf("IRQ_STATUS 0x%02h at the end, SAT_FLAGS expected 0x%02h (0x%02h before)", data,
-                  sat_expected, sat_seen));
+          data[6] == (sat_expected != 0),
+        $sformatf("IRQ_STATUS 0x%02h at the end, SAT_FLAGS expected 0x%02h", data, sat_expected));
   foreach (phase_seen[job])
     check(phase_seen[job] == 3, $sformatf(
           "case job %0d: its code phase was checked at %s", job,
