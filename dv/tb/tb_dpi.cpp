@@ -188,11 +188,14 @@ bool parse_signal(std::istringstream& words, sacq::SignalSpec& spec, std::string
   }
   // a constant code without data bits leaves the bare carrier
   if (carrier) {
-    if (have_prn) error = "a cw signal takes no prn";
+    if (have_prn || spec.code_delay || spec.first_bit_edge || !spec.data_signs.empty() || !spec.data) {
+      error = "a cw signal takes doppler, cn0 and phase only";
+      return false;
+    }
     spec.code.assign(sacq::kCodeLength, 0);
     spec.data = false;
     spec.code_delay = 0.0;
-    return !have_prn;
+    return true;
   }
   if (!have_prn) error = "signal without prn";
   return have_prn;
