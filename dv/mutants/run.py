@@ -33,16 +33,24 @@ class TableError(Exception):
     pass
 
 
-def read_table(path):
+def read_table(path, prefix, missing=""):
+    shown = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
     if not path.exists():
-        shown = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
-        raise TableError(f"{shown}: missing, the draw has not been made (dv/mutants/draw.py)")
+        raise TableError(f"{shown}: missing{missing}")
     with open(path, newline="") as handle:
         rows = list(csv.DictReader(handle))
     for row in rows:
+        if not re.fullmatch(rf"{prefix}\d+", row.get("id") or ""):
+            raise TableError(f"{shown}: row id {row.get('id')} is not {prefix} and a number")
         if not row.get("old") or not row.get("new") or row["old"] == row["new"]:
-            raise TableError(f"{path}: row {row.get('id')} has no fault")
+            raise TableError(f"{shown}: row {row.get('id')} has no fault")
+        if not (row.get("line") or "").isdigit() or not (row.get("file") or "").startswith(f"{row.get('unit')}/"):
+            raise TableError(f"{shown}: row {row.get('id')} has no line or no file of its unit")
     return rows
+
+
+def block_of(row):
+    return "tracking" if row["unit"].startswith("rtl/trk") else "acquisition"
 
 
 def read_dispositions(path):
@@ -62,7 +70,7 @@ def read_dispositions(path):
 
 def check_waivers(rows, dispositions, path):
     """At most MAX_WAIVED waivers among the rows of each block's 30, the acquisition's and the tracking's."""
-    blocks = {row["id"]: "tracking" if row["unit"].startswith("rtl/trk") else "acquisition" for row in rows}
+    blocks = {row["id"]: block_of(row) for row in rows}
     for block in ("acquisition", "tracking"):
         waived = [key for key, (kind, _) in dispositions.items() if kind == "waived" and blocks.get(key) == block]
         if len(waived) > MAX_WAIVED:
@@ -191,7 +199,7 @@ def run_mutant(row, tests, dispositions, out_dir, shared):
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
     log.write_text(f"# {row['id']}: {row['file']}:{row['line']} {row['operator']}\n")
-    result = {"id": row["id"], "unit": row["unit"], "test": row["test"], "note": ""}
+    result = {"id": row["id"], "unit": row["unit"], "block": block_of(row), "test": row["test"], "note": ""}
 
     if row["test"] not in tests:
         result["status"] = "no test"
@@ -252,10 +260,23 @@ def run_baseline(name, tests, tree, out_dir):
     return "passed" if status == 0 else ("timeout" if status is None else "failed")
 
 
+def choose(rows, ids, units):
+    units = [unit.rstrip("/") for unit in units]
+    unknown = ([unit for unit in units if unit not in {row["unit"] for row in rows}] +
+               [key for key in ids if key not in {row["id"] for row in rows}])
+    if unknown:
+        raise TableError(f"no mutant of {' '.join(unknown)} in the tables")
+    chosen = [row for row in rows if (not ids or row["id"] in ids) and (not units or row["unit"] in units)]
+    if not chosen:
+        raise TableError("no mutant chosen")
+    return chosen
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run its test.")
     parser.add_argument("ids", nargs="*", help="only these mutants")
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.csv")
+    parser.add_argument("--reported", type=Path, default=ROOT / "dv" / "mutants" / "reported.csv")
     parser.add_argument("--dispositions", type=Path, default=ROOT / "dv" / "mutants" / "dispositions.txt")
     parser.add_argument("--units", nargs="*", default=[], help="only the mutants of these units")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
@@ -263,7 +284,11 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     try:
-        rows = read_table(args.table)
+        rows = read_table(args.table, "M", ", the draw has not been made (dv/mutants/draw.py)")
+        rows += read_table(args.reported, "R")
+        repeated = sorted({row["id"] for row in rows if [other["id"] for other in rows].count(row["id"]) > 1})
+        if repeated:
+            raise TableError(f"{' '.join(repeated)} named by more than one row")
         dispositions = read_dispositions(args.dispositions)
         check_waivers(rows, dispositions, args.dispositions)
         tests = {test.name: test for test in run_tests.read_tests(ROOT / "dv" / "tests.list")}
@@ -271,10 +296,10 @@ def main(argv=None):
         print(f"mutants: {error}")
         print("0 passed, 0 failed")
         return 2
-    units = [unit.rstrip("/") for unit in args.units]
-    chosen = [row for row in rows if (not args.ids or row["id"] in args.ids) and (not units or row["unit"] in units)]
-    if not chosen:
-        print("mutants: no mutant chosen")
+    try:
+        chosen = choose(rows, args.ids, args.units)
+    except TableError as error:
+        print(f"mutants: {error}")
         print("0 passed, 0 failed")
         return 2
     names = sorted({row["test"] for row in chosen if row["test"] in tests})
@@ -327,10 +352,14 @@ def main(argv=None):
         print(f"{result['status']:<12} {result['id']:<5} {result['seconds']:>5} s  {result['unit']:<14} "
               f"{result['test']}{note}")
     passed = sum(1 for result in results if result["status"] in accepted)
-    counts = {}
-    for result in results:
-        counts[result["status"]] = counts.get(result["status"], 0) + 1
-    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    # the reported faults count with the acquisition rows
+    for block in ("acquisition", "tracking"):
+        counts = {}
+        for result in results:
+            if result["block"] == block:
+                counts[result["status"]] = counts.get(result["status"], 0) + 1
+        if counts:
+            print(f"mutants, {block}: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     print(f"mutants: {len(results)} run in {wall:.0f} s with {max(1, args.jobs)} at once")
     failed = len(results) - passed + sum(1 for status in baseline.values() if status != "passed")
     print(f"{passed} passed, {failed} failed")
