@@ -183,8 +183,10 @@ formal:
 	$(FORMAL_SIM) SIM=fourstate
 
 # planted faults, each in a copy of the tree, of the units whose mutants are
-# all killed, proved equivalent or waived
-MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common rtl/trk
+# all killed, proved equivalent or waived (rtl/top is never drawn and has
+# only reported faults)
+MUTANT_UNITS ?= rtl/capture rtl/resampler rtl/fft rtl/spectrum rtl/detector rtl/fine rtl/seq rtl/common rtl/trk \
+	rtl/top
 
 # each mutant runs its test on the four-state simulator with one thread
 MUTANT_JOBS ?= $(NPROC)
