@@ -69,7 +69,7 @@ def read_dispositions(path):
 
 
 def check_waivers(rows, dispositions, path):
-    """At most MAX_WAIVED waivers among the rows of each block's 30, the acquisition's and the tracking's."""
+    """At most MAX_WAIVED waivers in each block, the acquisition rows with the reported ones and the tracking rows."""
     blocks = {row["id"]: block_of(row) for row in rows}
     for block in ("acquisition", "tracking"):
         waived = [key for key, (kind, _) in dispositions.items() if kind == "waived" and blocks.get(key) == block]
