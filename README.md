@@ -73,7 +73,7 @@ make lint elab test coverage formal mutants
 | `make power` | Clock enables when idle and during a job in both builds |
 | `make coverage` | Line, branch and cover point coverage of the RTL over the simulator tests |
 | `make formal` | Proofs of the FIFOs and arbiters, a bounded check of the job order, the carrier oscillator proved equal to its unsplit form, the tracking block's bit FIFO, crossings, handoff reservations, generation rule and loop engine arbiter, and the same properties in both simulators |
-| `make mutants` | The drawn mutants of `dv/mutants/table.csv` of the units in `MUTANT_UNITS`, each run against its test |
+| `make mutants` | The drawn mutants of `dv/mutants/table.csv` and the reported faults of `dv/mutants/reported.csv` of the units in `MUTANT_UNITS`, each run against its test |
 | `make synth` | Both builds and the tracking baseband synthesized for ASAP7, worst slack per clock in `build/synth/` |
 | `make pnr` | Both builds and the tracking baseband synthesized, placed and routed at the WC and BC corners, the routed netlists proved against the RTL, the small build's netlist run through the smoke test and a one-row job and the tracking baseband's through its `tr02_tick` and `hit_drops` tests from an unknown state, and the pass criteria read from the reports (outside CI). `PNR_BUILDS` names a part of them |
 
@@ -94,9 +94,9 @@ Each figure names the make target that measured it. The targets are the customer
 | Second peak in word 4 of the record, two signals of one PRN and a signal with a weaker copy, both builds, against the model | equal | equal (4 records each) | `make test TESTS='record_second record_second_large'` |
 | Coarse CAF at the true cell against a NumPy double-precision correlation with the same 3-bit carrier tables | within 0.5 dB | within 0.11 dB (64 cells) | `make test TESTS=model_caf_datapath` |
 | The same against an exact carrier | within 0.5 dB | up to 0.90 dB (6 of 64 cells above 0.5 dB) | `make test TESTS=model_caf_accuracy` |
-| Line and branch coverage of the RTL (both blocks) over the simulator tests, and the cover points | at least 90% each | 99.5% of lines (4,531 of 4,554), 99.2% of branches (2,543 of 2,563), no line exclusions. The acquisition builds alone: 99.5% (2,832 of 2,845) and 99.4% (1,485 of 1,494), the tracking baseband alone: 99.4% (1,699 of 1,709) and 99.0% (1,058 of 1,069). 40 of 41 cover points hit (22 of the acquisition engine, 18 of the tracking baseband), the tracking point `c_overrun` excluded because no stimulus at the ports can cause an overrun | `make coverage` |
+| Line and branch coverage of the RTL (both blocks) over the simulator tests, and the cover points | at least 90% each | 99.5% of lines (4,532 of 4,554), 99.3% of branches (2,544 of 2,563), no line exclusions. The acquisition builds alone: 99.6% (2,833 of 2,845) and 99.5% (1,486 of 1,494), the tracking baseband alone: 99.4% (1,699 of 1,709) and 99.0% (1,058 of 1,069). 40 of 41 cover points hit (22 of the acquisition engine, 18 of the tracking baseband), the tracking point `c_overrun` excluded because no stimulus at the ports can cause an overrun | `make coverage` |
 | Proofs of the FIFOs, the arbiters, the job order and the tracking block | every task proved | 31 tasks pass: 18 property tasks (unbounded for the FIFOs, the arbiters' control, the carrier oscillator's miter and every tracking proof, 10 cycles for the arbiters' read data, 24 cycles for the job order, which reach only capture-error and abort retirements) and 13 cover tasks that reach the checked cases | `make formal` |
-| Drawn mutants (deliberate test bugs), 30 rows of the acquisition engine and 30 of the tracking baseband | every one killed, proved equivalent or waived (at most two per block) | acquisition engine 25 killed, 3 proved equivalent, 2 waived; tracking baseband 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Mutants (deliberate test bugs), 30 drawn rows of the acquisition engine, 30 of the tracking baseband and 1 reported fault of the acquisition engine | every one killed, proved equivalent or waived (at most two per block) | acquisition engine 25 killed, 3 proved equivalent, 2 waived, and the reported fault R01 killed by `sat_forward`; tracking baseband 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Worst setup slack before repair at 2,777 ps, small / large build | 0 or more | +148.3 ps / +127.5 ps | `make synth` |
 | Worst setup slack in the synthesis layout estimate, small / large build | 0 or more | +56 ps / +23 ps | `make synth` |
 | Cells after layout (without fill and tap cells), area, macros, small / large build | none set | 207,619 cells, 58,554 um2, 25 macros (4 fakeram_256x128, 5 fakeram7_2048x39, 12 fakeram7_256x32, 3 fakeram_256x64, 1 fakeram7_128x64) / 326,660 cells, 192,734 um2, 74 macros (16 fakeram_256x128, 34 fakeram7_2048x39, 16 fakeram7_256x32, 6 fakeram_256x64, 2 fakeram7_128x64) | `make pnr` |
