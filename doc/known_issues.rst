@@ -21,8 +21,9 @@ name marks that test as an expected failure of ``make test``.
 - The transform testbench now drives held inputs between frames, because the hold rule requires them, so it no longer shows that the transform ignores its inputs between frames.
 - The random tests retire 63, 61 and 70 records in ``random_s1``, ``random_s2`` and ``random_large_s3``, of which 60, 54 and 63 are normal results (95%, 89% and 90%), 2, 7 and 7 are aborted and 1, 0 and 0 are capture errors (``make test``). ``random_s2`` and ``random_large_s3`` retire no capture-error record and have no front-end reset inside a capture. During traffic they write no configuration register but ``CANDIDATES``, never clear ``PORT_ENABLE`` and never write the code RAM, and they capture at the fast front-end clock only, so these cases rest on the directed tests.
 - Mutants M05, M11 and M49 are waived with the reasons in ``dv/mutants/dispositions.txt``.
+- The mutant runner counts a mutant as killed whenever its test's simulator run ends with an error after a good build. It does not look for a failed check of the testbench in the log, so a simulator crash or a testbench that fails to load would also count as a kill. The log of R01 shows its kill by the testbench's read-back of ``SAT_FLAGS`` after a W1C (``python3 dv/mutants/run.py R01``). The logs of the drawn rows were not read for this.
 - The tracking power controller ``sacq_trk_power`` is built from continuous assignments only, which line and branch coverage do not count, so ``make coverage`` says nothing of it. Its outputs are checked in every cycle by ``trk_power``.
-- A clean clone of the continuous-integration run (``.ci/run``) took 16 min 23 s and about 98 min of CPU time on the eight-core machine (``make lint`` 20 s, ``make elab`` 1 s, ``make test coverage`` 543 s, ``make formal`` 238 s, ``make mutants`` 177 s), with both blocks' tests, proofs and mutants, while ``make tracking`` ran on the same machine. Held to two cores with ``taskset -c 0,1`` on a loaded machine, a run without the tracking block took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their builds.
+- A clean clone of the continuous-integration run (``.ci/run``) took 12 min 42 s and about 80 min of CPU time on the eight-core machine (``make lint`` 14 s, ``make elab`` 1 s, ``make test coverage`` 413 s, ``make formal`` 177 s, ``make mutants`` 156 s), with both blocks' tests, proofs and mutants. Held to two cores with ``taskset -c 0,1`` on a loaded machine, a run without the tracking block took 60 minutes, so on a two-core machine the run is above the half-hour aim. Most of its time is the Verilator runs with coverage and their builds.
 - The top-level testbench checks ``s_apb_pready`` low only at the clk edges at which a reset synchronizer must still hold the logic in reset (from the first edge after ``rst_n`` falls to the first edge after it rises), not through the whole release sequence that the interface specification gives, and it does not check when ``CAPTURE_IDLE`` first reads 1 after a core reset. It checks ``m_res_valid`` and ``irq`` low from the same edge until the first access after the release completes, because both need a register write. The specification names no output that is quiet during a front-end reset, and the testbench checks none.
 - The top-level testbench types its register map from the interface specification, but the bound monitors still follow the design's include file for the frame descriptor fields and the fine bank's tap width, and the power monitor for the capture's FIFO and bank word packing, because no document gives these internal layouts bit by bit. The transform and fine bank testbenches include the design's file whole, and the fine bank testbench uses its ``IF_STEP`` reset value as stimulus only.
 - The register header ``sw/sacq_regs.h`` has no field macros for ``CAPTURE_LEN``, the ``SCALE_*`` registers, ``FINE_THRESHOLD``, ``JOB_THRESHOLD`` and ``RESULT_LEVEL``. Every definition it has agrees with the specification (``sw_regs_header``).
