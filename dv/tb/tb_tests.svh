@@ -257,13 +257,18 @@ endtask
 // is set if any of them saturated. Both are then cleared, so a later check covers the later jobs only
 int sat_first = 0;
 
+function automatic int model_sat_since_check();
+  int flags = 0;
+  for (int i = sat_first; i < case_jobs.size(); i++) flags |= tb_job_sat_flags(case_jobs[i]);
+  return flags;
+endfunction
+
 task check_sat_flags();
   int expected;
   logic [31:0] status;
-  expected = 0;
   check(record_queue.size() == 0, $sformatf(
         "sat_flags with %0d records outstanding", record_queue.size()));
-  for (int i = sat_first; i < case_jobs.size(); i++) expected |= tb_job_sat_flags(case_jobs[i]);
+  expected = model_sat_since_check();
   apb_expect(REG_SAT_FLAGS, expected);
   apb_read(REG_IRQ_STATUS, status);
   check(status[6] === (expected != 0), $sformatf(
@@ -300,8 +305,7 @@ task test_case();
   for (int i = 0; i < tb_case_steps(); i++) run_step(i);
   drain_all();
 
-  sat_expected = 0;
-  for (int i = sat_first; i < case_jobs.size(); i++) sat_expected |= tb_job_sat_flags(case_jobs[i]);
+  sat_expected = model_sat_since_check();
   apb_expect(REG_SAT_FLAGS, sat_expected);
   apb_expect(REG_ERROR_FLAGS, 0);
   apb_read(REG_IRQ_STATUS, data);
